@@ -225,10 +225,10 @@ Bits       Field                   Values
 7:4        reserved                0
 ========== ======================= =====================================================
 
-The device sends PHY Capability 0x04 (Gen 2) on entry from Polling.LFPSPlus
+The device's PHY Capability is 0x04 (Gen 2) on entry from Polling.LFPSPlus
 and 0x00 (Gen 1) on entry after a Gen 2 training failure. A received PHY
-Capability with a lower rate than its own makes the device lower its own to
-match. A received LBPM matches when it is a PHY Capability equal to the
+Capability with a lower rate lowers it to match, also before the device's
+first LBPM. A received LBPM matches when it is a PHY Capability equal to the
 device's own or any PHY Ready. A change of its own capability restarts the
 count of LBPMs sent. When more than 11 LBPMs were already sent at the point
 where two matched LBPMs had been received, the saturating
