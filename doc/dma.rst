@@ -201,7 +201,9 @@ that is idle and has no queued descriptors is not affected. Otherwise the DMA
 stops issuing bursts for the ring, waits for the bursts that are outstanding,
 discards their read data and completes every descriptor in progress with the
 aborted code. An OUT packet whose write has begun is first written to its
-end, so that a descriptor holds all of a packet or none of it. A partly
+end, so that a descriptor holds all of a packet or none of it. When you clear
+``CFG.ENABLE``, the OUT buffer discards that packet at once, and the bytes that
+the DMA has not yet read from it are written as zeros. A partly
 filled IN packet is dropped, and the rest of an OUT packet that runs past the
 end of its descriptor is released from the OUT buffer unwritten. The ring is
 then halted with ``HALT_CAUSE`` 4. Descriptors that were fetched but not

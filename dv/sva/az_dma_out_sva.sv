@@ -11,6 +11,7 @@ module az_dma_out_sva #(
     input logic [3:0] dob_ep,
     input logic [6:0] dob_word,
     input logic dob_rdata_valid,
+    input logic drain_void,
     input logic [3:0] reads,
     input logic data_req_valid,
     input logic [AXI_ADDR_W-1:0] data_req_addr,
@@ -35,7 +36,8 @@ module az_dma_out_sva #(
   default clocking cb @(posedge clk);
   endclocking
 
-  assert property (disable iff (!rst_n) dob_valid && !dob_ready |=> dob_valid && $stable(
+  // Only a packet voided by a disable of its endpoint withdraws its request
+  assert property (disable iff (!rst_n) dob_valid && !dob_ready |=> drain_void || dob_valid && $stable(
       dob_release
   ) && $stable(
       dob_ep
@@ -93,6 +95,7 @@ bind az_dma_out az_dma_out_sva #(
     .dob_ep(dob_ep),
     .dob_word(dob_word),
     .dob_rdata_valid(dob_rdata_valid),
+    .drain_void(void_now),
     .reads(reads_q),
     .data_req_valid(data_req_valid),
     .data_req_addr(data_req_addr),

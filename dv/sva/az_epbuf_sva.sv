@@ -143,11 +143,12 @@ module az_epbuf_sva #(
   a_send_committed :
   assert property (ptx_send_valid |-> epb_in_filled[5*ptx_send_ep+:5] != 5'd0);
 
-  // Handshakes hold their request until it is taken
+  // Handshakes hold their request until it is taken, except that the DMA
+  // withdraws a drain request at a disable of its endpoint
   a_dib_hold :
   assert property (dib_valid && !dib_ready |=> dib_valid);
   a_dob_hold :
-  assert property (dob_valid && !dob_ready |=> dob_valid);
+  assert property (dob_valid && !dob_ready |=> dob_valid || !epb_out_avail[$past(dob_ep)]);
   // Only a packet that is being filled can be stale
   a_stale_open :
   assert property ((in_stale_q & ~in_open_q) == '0);

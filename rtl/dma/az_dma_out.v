@@ -145,6 +145,28 @@ module az_dma_out #(
   wire [15:0] avail_all = {{(15 - OUT_EPS) {1'b0}}, epb_out_avail};
   wire packet_ready = avail_all[ep_q] & ~release_pending_q & (holdoff_q == 2'd0);
 
+  // Register the endpoint enables in step with the OUT buffer's own
+  reg [15:0] enabled_q;
+  integer enable_ep;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enabled_q <= 16'd0;
+    end else begin
+      for (enable_ep = 0; enable_ep < 16; enable_ep = enable_ep + 1) begin
+        enabled_q[enable_ep] <= cfg_all[32*enable_ep];
+      end
+    end
+  end
+
+  // Void the packet held across a disable of its endpoint
+  // The buffer empties the endpoint at once, and a new packet can be committed
+  // into the same slot as soon as the endpoint is enabled again. The rest of a
+  // void packet is therefore written as zeros without a buffer read, and its
+  // release is kept from the buffer.
+  reg void_q;
+  wire packet_held = packet_open_q | release_pending_q;
+  wire void_now = void_q | (packet_held & ~enabled_q[ep_q]);
+
   // Burst size: to the next 256-byte boundary, the packet end or the buffer end
   // Room to the page end and the bytes left, taken in the open step ahead of
   // the calculation, which always follows it
@@ -362,12 +384,30 @@ module az_dma_out #(
   wire read_credit = ({1'b0, reads_q} + {1'b0, data_used}) < READS_MAX[PTR_W:0];
   wire drain_read = drain_active_q & drain_has_data_q & read_credit;
   wire drain_release = drain_active_q & ~drain_has_data_q & drain_release_q;
-  assign dob_valid = drain_read | drain_release;
+  assign dob_valid = (drain_read | drain_release) & ~void_now;
   assign dob_release = ~drain_has_data_q;
   assign dob_ep = ep_q;
   assign dob_word = drain_word_q;
-  wire read_fire = drain_read & dob_ready;
-  assign release_fire = drain_release & dob_ready;
+  // Issue a void read only with no buffer read in flight, so its zero word
+  // returns in order and never beside a word from the buffer
+  wire read_fire = drain_read & (void_now ? (reads_q == 4'd0) : dob_ready);
+  assign release_fire = drain_release & (void_now | dob_ready);
+
+  reg void_return_q;
+  wire rdata_valid = dob_rdata_valid | void_return_q;
+  wire [63:0] rdata = void_return_q ? 64'd0 : dob_rdata;
+  wire rdata_err = dob_rdata_err & ~void_return_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      void_q <= 1'b0;
+      void_return_q <= 1'b0;
+    end else begin
+      void_return_q <= read_fire & void_now;
+      if (release_fire) void_q <= 1'b0;
+      else if (void_now) void_q <= 1'b1;
+    end
+  end
 
   wire [3:0] word_room = 4'd8 - {1'b0, drain_lo_q};
   wire [3:0] word_count = ({5'd0, word_room} < drain_left_q) ? word_room : drain_left_q[3:0];
@@ -420,10 +460,10 @@ module az_dma_out #(
       end
 
       // Track reads and their data
-      if (read_fire && !dob_rdata_valid) reads_q <= reads_q + 4'd1;
-      else if (!read_fire && dob_rdata_valid) reads_q <= reads_q - 4'd1;
+      if (read_fire && !rdata_valid) reads_q <= reads_q + 4'd1;
+      else if (!read_fire && rdata_valid) reads_q <= reads_q - 4'd1;
       if (read_fire) meta_wr_q <= meta_wr_q + {{(PTR_W - 1) {1'b0}}, 1'b1};
-      if (dob_rdata_valid) begin
+      if (rdata_valid) begin
         meta_rd_q <= meta_rd_q + {{(PTR_W - 1) {1'b0}}, 1'b1};
         data_wr_q <= data_wr_q + {{(PTR_W - 1) {1'b0}}, 1'b1};
       end
@@ -436,8 +476,8 @@ module az_dma_out #(
       meta_q[meta_wr_q[2:0]] <= {drain_lo_q, word_count, drain_pad_q, word_last};
       meta_slot_q[meta_wr_q[2:0]] <= drain_slot_q;
     end
-    if (dob_rdata_valid) begin
-      data_q[data_wr_q[2:0]] <= dob_rdata;
+    if (rdata_valid) begin
+      data_q[data_wr_q[2:0]] <= rdata;
       data_meta_q[data_wr_q[2:0]] <= meta_q[meta_rd_q[2:0]];
     end
   end
@@ -566,7 +606,7 @@ module az_dma_out #(
         burst_wr_q <= burst_wr_q + {{(PTR_W - 1) {1'b0}}, 1'b1};
         burst_ecc_q[burst_wr_q[2:0]] <= 1'b0;
       end
-      if (dob_rdata_valid && dob_rdata_err) burst_ecc_q[return_slot] <= 1'b1;
+      if (rdata_valid && rdata_err) burst_ecc_q[return_slot] <= 1'b1;
 
       if (burst_pop) begin
         burst_rd_q <= burst_rd_q + {{(PTR_W - 1) {1'b0}}, 1'b1};

@@ -440,6 +440,10 @@ module tb_dma;
   } read_t;
   read_t dob_pipe[$];
 
+  // Empty a disabled endpoint as the OUT buffer does, in the test that asks for it
+  bit out_disable_model = 0;
+  logic [OUT_EPS:0] out_on_q = '1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       epb_out_avail <= 0;
@@ -455,6 +459,8 @@ module tb_dma;
         dob_rdata <= head.data;
         dob_rdata_err <= head.err;
       end
+      if (out_disable_model && dob_valid && dob_ready && !out_on_q[dob_ep])
+        fail($sformatf("dob access to disabled OUT %0d", dob_ep));
       if (dob_valid && dob_ready) begin
         if (out_queue[dob_ep].size() == 0) begin
           fail($sformatf("dob access to OUT %0d with no slot", dob_ep));
@@ -475,7 +481,11 @@ module tb_dma;
         end
       end
       for (int e = 0; e <= OUT_EPS; e++) begin
-        epb_out_avail[e] <= out_queue[e].size() > 0;
+        if (out_disable_model && !out_on_q[e]) out_queue[e] = {};
+        out_on_q[e] <= out_cfg[32*e];
+      end
+      for (int e = 0; e <= OUT_EPS; e++) begin
+        epb_out_avail[e] <= out_queue[e].size() > 0 && (!out_disable_model || out_cfg[32*e]);
         epb_out_len[11*e+:11] <= out_queue[e].size() > 0 ? 11'(out_queue[e][0].size()) : 11'd0;
       end
       dob_ready <= chance(100 - busy_pct / 2);
@@ -935,6 +945,98 @@ module tb_dma;
       fail($sformatf("%s: CONSUMER moved from %0d to %0d after HALTED was set", what, at_halt,
                      consumer(out, ep)));
     else $display("tb_dma: %s halted with CONSUMER %0d", what, at_halt);
+  endtask
+
+  // Clear CFG.ENABLE of an OUT endpoint while the DMA reads a packet
+  task automatic disable_in_read(input int ep, input int gap, input longint addr,
+                                 input string what);
+    int first = producer[1][ep];
+    byte head[$];
+    desc_t desc;
+    logic [31:0] status;
+
+    $display("tb_dma: %s, OUT %0d", what, ep);
+    for (int p = 0; p < 6; p++) begin
+      byte packet[$];
+      for (int n = 0; n < 1024; n++) packet.push_back(8'($urandom));
+      out_queue[ep].push_back(packet);
+    end
+    head = out_queue[ep][0];
+    desc.addr = unaligned(addr);
+    desc.len  = 4200;
+    desc.ioc  = 1;
+    desc.eot  = 0;
+    for (int n = -16; n < desc.len + 16; n++) mem[mem_index(desc.addr+n)] = 8'hA5;
+    fork
+      post(1, ep, desc);
+    join_none
+
+    // Disable in the middle of the first packet's reads
+    do @(posedge clk);
+    while (!(dob_valid && dob_ready && !dob_release && dob_ep == 4'(ep) && dob_word == 7'd30));
+    @(negedge clk);
+    out_cfg[32*ep] = 1'b0;
+    repeat (gap) @(negedge clk);
+    out_cfg[32*ep] = 1'b1;
+
+    // Commit a short packet at once after the enable
+    repeat (2) @(negedge clk);
+    begin
+      byte packet[$];
+      for (int n = 0; n < 300; n++) packet.push_back(8'($urandom));
+      out_queue[ep].push_back(packet);
+    end
+
+    wait_halt_settled(1, ep, what);
+    wait_quiet(what);
+    wait fork;
+    check_stopped(1, ep, first, 1, 3, 4, what);
+
+    // Keep the bytes read before the disable, and write the packet whole
+    status = status_of(1, ep, first);
+    if (status[23:0] !== 24'd1024)
+      fail($sformatf("%s: aborted descriptor holds %0d bytes, expected 1024", what, status[23:0]));
+    for (int n = 0; n < 240; n++) begin
+      if (mem[mem_index(desc.addr+n)] !== head[n]) begin
+        fail($sformatf("%s: byte %0d read before the disable is %02x, expected %02x", what, n,
+                       mem[mem_index(desc.addr+n)], head[n]));
+        break;
+      end
+    end
+
+    // The new packet lands whole in the next descriptor
+    command(1, ep, 5'b00010);
+    if (out_queue[ep].size() != 1)
+      fail($sformatf("%s: %0d OUT packets held, expected the new one", what, out_queue[ep].size()));
+    begin
+      byte fresh[$] = out_queue[ep][0];
+      desc_t next;
+      next.addr = unaligned(addr + 64'h2000);
+      next.len  = 1000;
+      next.ioc  = 1;
+      next.eot  = 0;
+      for (int n = -16; n < next.len + 16; n++) mem[mem_index(next.addr+n)] = 8'hA5;
+      post(1, ep, next);
+      wait_consumer(1, ep, first + 2, what);
+      repeat (50) @(posedge clk);
+      check_status(1, ep, first + 1, 2, 300, {what, ", new packet"});
+      for (int n = -16; n < next.len + 16; n++) begin
+        logic [7:0] want = (n >= 0 && n < 300) ? fresh[n] : 8'hA5;
+        if (mem[mem_index(next.addr+n)] !== want) begin
+          fail($sformatf("%s: new packet byte %0d is %02x, expected %02x", what, n,
+                         mem[mem_index(next.addr+n)], want));
+          break;
+        end
+      end
+      if (out_queue[ep].size() != 0) fail($sformatf("%s: new packet not released", what));
+    end
+    run_out(ep, 6, 3, addr + 64'h4000, {what, ", then full packets"});
+  endtask
+
+  task automatic test_out_disable();
+    out_disable_model = 1;
+    disable_in_read(1, 1, HIGH + 64'h8_0000, "disable and enable again at once");
+    disable_in_read(3, 40, HIGH + 64'hA_0000, "disable for 40 cycles");
   endtask
 
   task automatic test_abort();
@@ -2009,6 +2111,7 @@ module tb_dma;
       "iso": test_iso();
       "handover": test_handover();
       "hold": test_hold();
+      "out_disable": test_out_disable();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
