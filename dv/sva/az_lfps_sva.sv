@@ -202,7 +202,7 @@ module az_lfps_sva #(
 
   a_ping_short :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lfps_rx_ping |-> $past(rx_lfps_q) && !$past(lfps_rx_env) && $past(rx_ticks_q) >= 1 &&
+      lfps_rx_ping |-> $past(rx_lfps_q) && !$past(lfps_rx_env) &&
       $past(rx_ticks_q) <= int'(T_PING_RX_MAX));
 
   a_ping_not_exit :

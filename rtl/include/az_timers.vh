@@ -41,12 +41,13 @@ localparam [TIMER_W-1:0] T_PM_ENTRY = 24'd189;  // 6 us
 localparam [TIMER_W-1:0] T_LFPS_POLL_BURST = 24'd31;
 localparam [TIMER_W-1:0] T_LFPS_POLL_REPEAT = 24'd312;
 
-// Polling.LFPS receive window, tBurst 0.6 to 1.4 us and tRepeat 6 to 14 us
-// with one tick of measurement error each side
-localparam [TIMER_W-1:0] T_LFPS_POLL_BURST_MIN = 24'd18;
-localparam [TIMER_W-1:0] T_LFPS_POLL_BURST_MAX = 24'd45;
-localparam [TIMER_W-1:0] T_LFPS_POLL_REPEAT_MIN = 24'd186;
-localparam [TIMER_W-1:0] T_LFPS_POLL_REPEAT_MAX = 24'd440;
+// Polling.LFPS receive window, tBurst 0.6 to 1.4 us and tRepeat 6 to 14 us.
+// Every receive window of the LFPS engine holds the USB 3.2 range widened by
+// 50 ns of envelope delay and one tick each side, rounded outwards.
+localparam [TIMER_W-1:0] T_LFPS_POLL_BURST_MIN = 24'd16;  // 0.512 us
+localparam [TIMER_W-1:0] T_LFPS_POLL_BURST_MAX = 24'd47;  // 1.504 us
+localparam [TIMER_W-1:0] T_LFPS_POLL_REPEAT_MIN = 24'd184;  // 5.888 us
+localparam [TIMER_W-1:0] T_LFPS_POLL_REPEAT_MAX = 24'd441;  // 14.112 us
 
 // Warm reset: an LFPS longer than the longest U3 wake burst (10 ms) and
 // shorter than the shortest tReset (80 ms)
@@ -65,8 +66,8 @@ localparam [4:0] IDLE_TX_AFTER_RX = 5'd16;
 
 // SuperSpeedPlus link timers
 localparam [TIMER_W-1:0] T_PENDING_HP_SSP = 24'd313;  // 10 us
-// LFPS signalling and low-power states. Ticks of 32 ns, minimum rounded up
-// and receive windows widened by one tick each side.
+// LFPS signalling and low-power states. Ticks of 32 ns, minimum rounded up,
+// receive windows as for Polling.LFPS.
 
 // SCD transmit: Polling.LFPS bursts whose repeat carries one bit
 localparam [TIMER_W-1:0] T_SCD_REPEAT_0 = 24'd234;  // 7.49 us
@@ -74,10 +75,10 @@ localparam [TIMER_W-1:0] T_SCD_REPEAT_1 = 24'd391;  // 12.51 us
 localparam [TIMER_W-1:0] T_SCD_END_IDLE = 24'd938;  // 30 us, over twice the longest tRepeat
 
 // SCD receive, tRepeat 6 to 9 us is a 0 and 11 to 14 us is a 1
-localparam [TIMER_W-1:0] T_SCD_REPEAT_0_MIN = 24'd186;
-localparam [TIMER_W-1:0] T_SCD_REPEAT_0_MAX = 24'd283;
-localparam [TIMER_W-1:0] T_SCD_REPEAT_1_MIN = 24'd342;
-localparam [TIMER_W-1:0] T_SCD_REPEAT_1_MAX = 24'd440;
+localparam [TIMER_W-1:0] T_SCD_REPEAT_0_MIN = 24'd184;
+localparam [TIMER_W-1:0] T_SCD_REPEAT_0_MAX = 24'd284;
+localparam [TIMER_W-1:0] T_SCD_REPEAT_1_MIN = 24'd341;
+localparam [TIMER_W-1:0] T_SCD_REPEAT_1_MAX = 24'd441;
 localparam [3:0] SCD1_BITS = 4'b0010;
 localparam [3:0] SCD2_BITS = 4'b1101;
 
@@ -86,19 +87,24 @@ localparam [TIMER_W-1:0] T_LBPM_PWM = 24'd69;
 localparam [TIMER_W-1:0] T_LBPM_BIT0 = 24'd20;
 localparam [TIMER_W-1:0] T_LBPM_BIT1 = 24'd49;
 
-// LBPM receive: tLFPS-0 0.45 to 0.85 us, tLFPS-1 1.28 to 1.85 us, delimiter
-// burst of one tPWM (2.0 to 2.4 us), longest idle inside a message 2.4 us
+// LBPM receive: tLFPS-0 0.5 to 0.8 us, tLFPS-1 1.33 to 1.8 us, delimiter
+// burst of one tPWM (2.0 to 2.4 us), longest idle inside a message 2.4 us.
+// Widened, bit 1 and the delimiter would share 59 ticks. It is given to bit 1
+// because a legal bit 1 measures at most 58 ticks and a legal delimiter at
+// least 60.
 localparam [TIMER_W-1:0] T_LBPM_BIT0_MIN = 24'd13;
 localparam [TIMER_W-1:0] T_LBPM_BIT0_MAX = 24'd28;
 localparam [TIMER_W-1:0] T_LBPM_BIT1_MIN = 24'd39;
 localparam [TIMER_W-1:0] T_LBPM_BIT1_MAX = 24'd59;
-localparam [TIMER_W-1:0] T_LBPM_DELIM_MIN = 24'd61;
-localparam [TIMER_W-1:0] T_LBPM_DELIM_MAX = 24'd77;
+localparam [TIMER_W-1:0] T_LBPM_DELIM_MIN = 24'd60;
+localparam [TIMER_W-1:0] T_LBPM_DELIM_MAX = 24'd78;
 localparam [TIMER_W-1:0] T_LBPM_GAP_MAX = 24'd80;
 
-// Ping.LFPS: 128 ns burst every 200 ms; received bursts of 1 to 7 ticks
+// Ping.LFPS: 128 ns burst every 200 ms, tBurst 40 to 200 ns on receive.
+// Widened, a Ping.LFPS would reach 9 ticks, where a 300 ns exit starts. The
+// window stops at 8 ticks, which a 250 ns envelope never exceeds.
 localparam [TIMER_W-1:0] T_PING_BURST = 24'd4;
-localparam [TIMER_W-1:0] T_PING_RX_MAX = 24'd7;
+localparam [TIMER_W-1:0] T_PING_RX_MAX = 24'd8;
 localparam [TIMER_W-1:0] T_PING_REPEAT = 24'd6_250_000 >> TIMER_SCALE;  // 200 ms
 
 // Exit and wake handshakes

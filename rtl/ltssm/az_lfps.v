@@ -567,8 +567,7 @@ module az_lfps #(
       lfps_rx_ping <= 1'b0;
     end else begin
       lfps_rx_exit <= rx_exit_long_q && rx_answer_due;
-      lfps_rx_ping <= rx_fall && (rx_burst_ticks_q != {TIMER_W{1'b0}}) &&
-                      (rx_burst_ticks_q <= T_PING_RX_MAX);
+      lfps_rx_ping <= rx_fall && !rx_exit_length && (rx_burst_ticks_q <= T_PING_RX_MAX);
     end
   end
 

@@ -1280,6 +1280,144 @@ module tb_lfps;
     if (tx_bursts.size() != 0) fail("Ping.LFPS in U3");
   endtask
 
+  // Receive windows at the USB 3.2 limits moved by 50 ns of envelope delay
+  localparam real ENV_DELAY = 50.0;
+
+  task automatic test_rx_windows();
+    real bursts[2];
+    real repeats[2];
+    real zeros[2];
+    real ones[2];
+    real delims[2];
+    real pings[2];
+    logic [7:0] sent[$];
+    bursts = '{POLL_BURST_MIN - ENV_DELAY, POLL_BURST_MAX + ENV_DELAY};
+    repeats = '{POLL_REPEAT_MIN - ENV_DELAY, POLL_REPEAT_MAX + ENV_DELAY};
+    zeros = '{SCD0_MIN - ENV_DELAY, SCD0_MAX + ENV_DELAY};
+    ones = '{SCD1_MIN - ENV_DELAY, SCD1_MAX + ENV_DELAY};
+    delims = '{PWM_MIN - ENV_DELAY, PWM_MAX + ENV_DELAY};
+    pings = '{PING_RX_MAX + ENV_DELAY, 20.0};
+
+    // Polling.LFPS at each corner of tBurst and tRepeat
+    for (int c = 0; c < 4; c++) begin
+      ltssm_lfps_tx <= 3'd0;
+      cycles(4);
+      ltssm_lfps_tx <= CODE_POLL;
+      wait_ns(100.0 + $urandom_range(0, 63));
+      partner_polling(4, bursts[c/2], repeats[c%2]);
+      if (lfps_poll_rx_count != 5'd4) begin
+        fail($sformatf("Polling.LFPS of %0.0f ns every %0.0f ns: %0d counted, 4 sent", bursts[c/2],
+                       repeats[c%2], lfps_poll_rx_count));
+      end
+      $display("[tb] Polling.LFPS of %0.0f ns every %0.0f ns: %0d counted", bursts[c/2],
+               repeats[c%2], lfps_poll_rx_count);
+    end
+    ltssm_lfps_tx <= 3'd0;
+    cycles(4);
+
+    // SCD1 at the corners of the bit windows, Polling.LFPS between them
+    if (GEN2_EN != 0) begin
+      for (int c = 0; c < 8; c++) begin
+        ltssm_lfps_tx <= CODE_SCD1;
+        wait_ns(100.0 + $urandom_range(0, 63));
+        partner_scd(4'b0010, 3, bursts[c/4], zeros[(c/2)%2], ones[c%2]);
+        if (!lfps_scd1_rx || lfps_scd_rx_count != 5'd3) begin
+          fail($sformatf("SCD1 with tBurst %0.0f, 0 at %0.0f, 1 at %0.0f ns: %0d counted, 3 sent",
+                         bursts[c/4], zeros[(c/2)%2], ones[c%2], lfps_scd_rx_count));
+        end
+        $display("[tb] SCD1 with tBurst %0.0f, 0 at %0.0f, 1 at %0.0f ns: %0d counted",
+                 bursts[c/4], zeros[(c/2)%2], ones[c%2], lfps_scd_rx_count);
+        ltssm_lfps_tx <= 3'd0;
+        cycles(4);
+      end
+      ltssm_lfps_tx <= CODE_SCD1;
+      partner_polling(12, 1000.0, 10000.0);
+      if (lfps_scd1_rx || lfps_scd2_rx || lfps_scd_rx_count != 5'd0) begin
+        fail("tRepeat of 10 us taken for an SCD bit");
+      end
+      ltssm_lfps_tx <= 3'd0;
+      cycles(4);
+
+      // LBPM bits and delimiters at the corners of their windows
+      for (int c = 0; c < 4; c++) begin
+        real zero;
+        real one;
+        zero = (c % 2 == 0) ? LFPS0_MIN - ENV_DELAY : LFPS0_MAX + ENV_DELAY;
+        one = (c % 2 == 0) ? LFPS1_MAX + ENV_DELAY : LFPS1_MIN - ENV_DELAY;
+        clear_records();
+        sent.delete();
+        partner_delimiter(delims[c/2]);
+        for (int m = 0; m < 3; m++) begin
+          sent.push_back($urandom);
+          partner_byte(sent[m], 8, 2200.0, zero, one);
+          partner_delimiter(delims[c/2]);
+        end
+        cycles(4);
+        if (rx_bytes.size() != 3) begin
+          fail($sformatf("LBPM with delimiter %0.0f, bits %0.0f and %0.0f ns: %0d received, 3 sent",
+                         delims[c/2], zero, one, rx_bytes.size()));
+        end else begin
+          foreach (sent[m]) begin
+            if (rx_bytes[m] != sent[m]) fail($sformatf("LBPM %02x received, %02x sent", rx_bytes[m],
+                                                       sent[m]));
+          end
+        end
+        $display("[tb] LBPM with delimiter %0.0f, bits %0.0f and %0.0f ns: %0d received",
+                 delims[c/2], zero, one, rx_bytes.size());
+        wait_ns(10.0e3);
+      end
+
+      // A burst between the bit windows is neither bit
+      clear_records();
+      partner_delimiter(2200.0);
+      partner_byte(8'h00, 3, 2200.0, 640.0, 1570.0);
+      partner_burst(1050.0);
+      wait_ns(1150.0);
+      partner_byte(8'h00, 4, 2200.0, 640.0, 1570.0);
+      partner_delimiter(2200.0);
+      cycles(4);
+      if (rx_bytes.size() != 0) fail("burst of 1050 ns taken for an LBPM bit");
+      wait_ns(10.0e3);
+    end
+
+    // Ping.LFPS at the longest and a short envelope, and the shortest exit
+    for (int i = 0; i < 8; i++) begin
+      bit exit_seen;
+      exit_seen = 1'b0;
+      clear_records();
+      wait_ns(500.0 + $urandom_range(0, 63));
+      fork
+        partner_burst(pings[i%2]);
+        begin
+          @(posedge lfps_rx_exit);
+          exit_seen = 1'b1;
+        end
+      join_any
+      wait_ns(600.0);
+      disable fork;
+      if (ping_times.size() != 1) fail($sformatf("Ping.LFPS of %0.0f ns missed", pings[i%2]));
+      if (exit_seen) fail($sformatf("Ping.LFPS of %0.0f ns taken for an exit", pings[i%2]));
+      $display("[tb] Ping.LFPS envelope of %0.0f ns: %0d received", pings[i%2], ping_times.size());
+    end
+    for (int i = 0; i < 4; i++) begin
+      bit exit_seen;
+      exit_seen = 1'b0;
+      clear_records();
+      wait_ns(500.0 + $urandom_range(0, 63));
+      fork
+        partner_burst(EXIT_DETECT);
+        begin
+          @(posedge lfps_rx_exit);
+          exit_seen = 1'b1;
+        end
+      join_any
+      wait_ns(600.0);
+      disable fork;
+      if (!exit_seen) fail("LFPS of 300 ns not detected as exit");
+      if (ping_times.size() != 0) fail("LFPS of 300 ns taken for Ping.LFPS");
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
     gen1 = $test$plusargs("GEN1");
@@ -1300,6 +1438,7 @@ module tb_lfps;
       "warm_reset": test_warm_reset();
       "small_build": test_small_build();
       "rx_random": test_rx_random();
+      "rx_windows": test_rx_windows();
       "exit_partner": test_exit_partner();
       "exit_responder": test_exit_responder();
       "exit_answer": test_exit_answer();
