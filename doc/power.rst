@@ -13,8 +13,11 @@ Every time on this page is counted in ticks of ``az_timebase`` (one tick every
 32 ns at both rates). The limits live in ``az_timers.vh``. A counter started at
 an arbitrary phase of the tick sees N ticks after between (N - 1) x 32 ns and
 N x 32 ns, so a received duration D is measured as floor(D / 32 ns) or one tick
-more. Every receive window below is widened by one tick on each side of the
-range that the USB 3.2 specification gives. Values of 100 us and longer are
+more. Because ``phy_rx_lfps`` may lag the line by up to 50 ns on each edge,
+a received burst or repeat can be 50 ns shorter or longer than on the line.
+Every receive window below therefore holds the range that the USB 3.2
+specification gives, widened by 50 ns and then by one tick on each side, and
+rounded outwards to whole ticks. Values of 100 us and longer are
 divided by 2^``TIMER_SCALE``, and shorter values are exact in every test.
 
 The receive envelope ``phy_rx_lfps`` passes one two-flop ``az_sync_bit`` in
@@ -91,17 +94,28 @@ one SCD at the start of the burst that follows its fourth repeat. When
 line is completed as the closing burst, and the line then stays idle for
 ``T_SCD_END_IDLE`` before another training signal starts.
 
-On receive, each interval from one rising edge of ``lfps_rx_env`` to the next
-is classified when the burst before it was a valid Polling.LFPS burst
-(``T_LFPS_POLL_BURST_MIN`` to ``T_LFPS_POLL_BURST_MAX``):
+A received burst counts as Polling.LFPS when its length lies within
+``T_LFPS_POLL_BURST_MIN`` and ``T_LFPS_POLL_BURST_MAX`` and the interval from
+the rising edge of the burst before it within ``T_LFPS_POLL_REPEAT_MIN`` and
+``T_LFPS_POLL_REPEAT_MAX``:
 
-================= ================= ============================
-Interval (ticks)  Time              Bit
-================= ================= ============================
-186 to 283        5.95 to 9.06 us   0
-342 to 440        10.9 to 14.1 us   1
-any other         guard band        none, the bit window is cleared
-================= ================= ============================
+=============== ============ ==================== ====================
+Measured        Ticks        Time                 USB 3.2 range
+=============== ============ ==================== ====================
+burst           16 to 47     0.512 to 1.504 us    tBurst 0.6 to 1.4 us
+repeat          184 to 441   5.888 to 14.112 us   tRepeat 6 to 14 us
+=============== ============ ==================== ====================
+
+On receive, each interval from one rising edge of ``lfps_rx_env`` to the next
+is classified when the burst before it was a valid Polling.LFPS burst:
+
+================= ==================== ============== ==============================
+Interval (ticks)  Time                 USB 3.2 range  Bit
+================= ==================== ============== ==============================
+184 to 284        5.888 to 9.088 us    6 to 9 us      0
+341 to 441        10.912 to 14.112 us  11 to 14 us    1
+any other                                             none, the bit window is cleared
+================= ==================== ============== ==============================
 
 The last four bits, oldest first, are compared with SCD1 and SCD2 after every
 bit. A match consumes the four bits, so the next match needs four new bits.
@@ -138,14 +152,19 @@ PHY Ready is 0x01. ``az_lbpm`` carries any byte and does not interpret it.
 
 On receive, every burst is classified by its length:
 
-================ ================== ==============================================
-Burst (ticks)    Time               Meaning
-================ ================== ==============================================
-13 to 28         0.42 to 0.90 us    bit 0
-39 to 59         1.22 to 1.89 us    bit 1
-61 to 77         1.95 to 2.46 us    delimiter
-any other                           not LBPM, the message in progress is dropped
-================ ================== ==============================================
+================ ================== ================ ==========================================
+Burst (ticks)    Time               USB 3.2 range    Meaning
+================ ================== ================ ==========================================
+13 to 28         0.416 to 0.896 us  0.5 to 0.8 us    bit 0
+39 to 59         1.248 to 1.888 us  1.33 to 1.8 us   bit 1
+60 to 78         1.920 to 2.496 us  2.0 to 2.4 us    delimiter
+any other                                            not LBPM, the message in progress is dropped
+================ ================== ================ ==========================================
+
+Widened, the bit 1 and delimiter windows would both hold 59 ticks. That count
+is given to bit 1, because a legal bit 1 (1.85 us of envelope at most) never
+measures more than 58 ticks and a legal delimiter (1.95 us at least) never
+less than 60.
 
 A message starts after a delimiter. When the next delimiter ends and exactly
 eight bits have arrived since the previous one, ``lfps_lbpm_rx_valid`` pulses
@@ -162,7 +181,9 @@ Received signals
 ================== ========================= ====================================================
 Signal             Burst length (ticks)      Output
 ================== ========================= ====================================================
-Ping.LFPS          1 to 7 (up to 224 ns)     ``lfps_rx_ping`` pulses as the burst ends
+Ping.LFPS          0 to 8 (up to 288 ns),    ``lfps_rx_ping`` pulses as the burst ends
+                   tBurst 40 to 200 ns
+                   and not an exit
 Exit or wake       9 or more                 ``lfps_rx_exit`` is high from the answer time (below)
                                              until the burst ends, or until 15 ticks after its
                                              start if it ended sooner
@@ -173,9 +194,12 @@ A burst is an exit when the registered envelope stays high for
 ``T_LFPS_EXIT_DETECT`` ticks (9 ticks, 256 to 288 ns). Every burst of 288 ns or
 more is therefore an exit, which covers the 300 ns minimum of tLFPS-Exit in
 USB 3.2, and no burst shorter than 256 ns is one, so a Ping.LFPS (at most
-200 ns) never raises it. The ninth tick is counted in the cycle in which it
-occurs, so a burst that ends just after that tick is still taken. A burst of 8
-ticks is neither a Ping.LFPS nor an exit.
+250 ns of envelope) never raises it. The ninth tick is counted in the cycle in
+which it occurs, so a burst that ends just after that tick is still taken.
+Every other received burst of up to 8 ticks is a Ping.LFPS, including one
+that ends before its first tick, because a 40 ns Ping.LFPS may arrive as a
+much shorter envelope. The Ping.LFPS window is not widened by a tick beyond
+8 ticks, because 9 ticks is where a 300 ns exit starts.
 
 ``lfps_rx_exit`` rises at the answer time, ``T_LFPS_EXIT_ANSWER`` ticks
 (11 ticks, 320 to 352 ns) plus one cycle after the registered envelope rose,
