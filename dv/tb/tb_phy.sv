@@ -63,6 +63,15 @@ module tb_phy
   // Envelope delay of phy_rx_lfps after the partner's LFPS starts, when zero or more
   real  lfps_detect_to_controller_ns = -1.0;
 
+  // Extra delay of each phy_rx_lfps edge, 0 to 50 ns. With lfps_edge_random each burst draws
+  // its own delays up to these, and with lfps_rise_alternate only every other rise is delayed.
+  real  lfps_rise_extra_ns = 0.0;
+  real  lfps_fall_extra_ns = 0.0;
+  bit   lfps_edge_random = 1'b0;
+  bit   lfps_rise_alternate = 1'b0;
+  int   lfps_rises_to_controller = 0;
+  real  lfps_fall_extra_now_ns = 0.0;
+
   // Receiver detection knobs
   bit   termination = 1'b1;
   real  rx_detect_ns = 500.0;
@@ -257,6 +266,21 @@ module tb_phy
         LFPS_EDGE_SKEW_PS;
     if (lfps_detect_to_controller_ns >= 0.0)
       delay = lfps_detect_to_controller_ns * 1000.0 + LFPS_EDGE_SKEW_PS;
+
+    // Draw the edge delays of this burst as it starts
+    if (level) begin
+      automatic real rise_ns = lfps_rise_extra_ns;
+      lfps_fall_extra_now_ns = lfps_fall_extra_ns;
+      if (lfps_edge_random) begin
+        rise_ns = lfps_rise_extra_ns * real'($urandom_range(1000, 0)) / 1000.0;
+        lfps_fall_extra_now_ns = lfps_fall_extra_ns * real'($urandom_range(1000, 0)) / 1000.0;
+      end
+      if (lfps_rise_alternate && lfps_rises_to_controller % 2 == 1) rise_ns = 0.0;
+      lfps_rises_to_controller++;
+      delay += rise_ns * 1000.0;
+    end else begin
+      delay += lfps_fall_extra_now_ns * 1000.0;
+    end
     fork
       begin
         #(delay);

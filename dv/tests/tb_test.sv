@@ -1270,6 +1270,7 @@ module tb_test #(
   `include "dv/tests/tb_test_power.svh"
   `include "dv/tests/tb_test_errlog.svh"
   `include "dv/tests/tb_test_repairs.svh"
+  `include "dv/tests/tb_test_lfps_delay.svh"
 
   // Run one test
   task automatic run();
@@ -1645,6 +1646,9 @@ module tb_test #(
 
     end else if (name inside {repair_tests}) begin
       run_repair_test();
+
+    end else if (name inside {lfps_delay_tests}) begin
+      run_lfps_delay_test();
 
     end else begin
       check(0, $sformatf("unknown test %s", name));
