@@ -106,9 +106,9 @@
         polling_with_delay(600.0, 6000.0);
       end
 
-      // SCD1 and SCD2 at the shortest and at the longest times
+      // SCD1 and SCD2 at the shortest times with a late rise, and at the longest times
       "lfps_delay_scd_min": begin
-        envelope_delay(ENVELOPE_DELAY_MAX_NS, ENVELOPE_DELAY_MAX_NS, 1'b1, 1'b0);
+        envelope_delay(ENVELOPE_DELAY_MAX_NS, 0.0, 1'b0, 1'b0);
         scd_with_delay(600.0, 6000.0, 11000.0);
       end
       "lfps_delay_scd_max": begin
