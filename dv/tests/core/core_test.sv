@@ -664,6 +664,7 @@ module tb_test #(
   `include "dv/tests/core/core_test_faults.svh"
   `include "dv/tests/core/core_resets.svh"
   `include "dv/tests/core/core_repairs.svh"
+  `include "dv/tests/core/core_in_park.svh"
 `ifdef AZ_RAM_FAULTS
   `include "dv/tests/tb_test_ecc.svh"
 `endif
@@ -1004,6 +1005,12 @@ module tb_test #(
 
     end else if (name == "streams_bulk") begin
       streams_bulk();
+
+    end else if (name == "in_park_unread") begin
+      in_park_unread(1'b0);
+
+    end else if (name == "in_park_abort") begin
+      in_park_unread(1'b1);
 
     end else if (name == "in_retry_race") begin
       in_retry_race(160);
