@@ -88,6 +88,7 @@
     int index_b;
     int lengths[$];
     int moved;
+    int last_length = 0;
     bit late_b = 1'b0;
     bit ok;
 
@@ -109,8 +110,8 @@
     foreach (lengths[i]) begin
       byte unsigned late[$];
       bit host_ok;
-      int before = board_b.errors;
       park_read_b(lengths[i], board_b, index_b);
+      last_length = lengths[i];
       if (failures > 0 && !late_b) begin
         // Show that b moves once a is read, then stop the rounds
         late_b = 1'b1;
@@ -160,6 +161,13 @@
 
     // b still moves while a is halted
     if (!late_b) park_read_b(1500, board_b, index_b);
+    else begin
+      byte unsigned late[$];
+      bit host_ok;
+      host.bulk_in(2, 1024, 3, last_length, late, host_ok);
+      note($sformatf("b after a was aborted: %0d bytes, completed %0d", late.size(), host_ok));
+      board_b.consume(late, "host b after the abort of a");
+    end
 
     // Queue the rest of a, clear the halt, and read a from its first byte
     sw.write(sw.ep_reg(1'b1, 1, EPREG_CMD), 32'h2);
