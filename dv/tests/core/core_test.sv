@@ -664,6 +664,7 @@ module tb_test #(
   `include "dv/tests/core/core_test_faults.svh"
   `include "dv/tests/core/core_resets.svh"
   `include "dv/tests/core/core_repairs.svh"
+  `include "dv/tests/core/core_out_disable.svh"
 `ifdef AZ_RAM_FAULTS
   `include "dv/tests/tb_test_ecc.svh"
 `endif
@@ -768,6 +769,9 @@ module tb_test #(
 
       // A burst of four DPs cut by the disable in each of three rounds
       "repair_out_disable": expect_count(ERR_DPP_DISCARDED, 3, 12);
+
+      // DPs in flight at the disable, at most a burst of three in each round
+      "out_disable_read": expect_count(ERR_DPP_DISCARDED, 0, 3 * 48);
 
       // DPs of a burst of four that meet a full buffer in every round
       "repair_erdy_behind_nrdy": begin
@@ -1004,6 +1008,9 @@ module tb_test #(
 
     end else if (name == "streams_bulk") begin
       streams_bulk();
+
+    end else if (name == "out_disable_read") begin
+      out_disable_read();
 
     end else if (name == "in_retry_race") begin
       in_retry_race(160);
