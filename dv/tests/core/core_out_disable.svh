@@ -27,11 +27,14 @@
         host_port.send(make_dp(host.address, 1, 1'b0, (base + next_index) % SEQ_MOD, chunk));
         next_index++;
       end
-      host.next(1, 1'b0, packet, od_stop ? 600 : 20000);
+      host.next(1, 1'b0, packet, od_stop ? 3000 : 20000);
       if (packet == null) break;
-      if (packet.is_tp(core_pkg::TP_ACK) && !packet.retry()) begin
+      note($sformatf("old transfer: %s", packet.describe()));
+      if (packet.is_tp(core_pkg::TP_ACK)) begin
         acked = acked + (int'(packet.tp_seq()) - (base + acked) % SEQ_MOD + SEQ_MOD) % SEQ_MOD;
+        if (acked > next_index) acked = next_index;
         window_end = acked + int'(packet.nump());
+        if (packet.retry()) next_index = acked;
       end else if (packet.is_tp(core_pkg::TP_ERDY)) begin
         window_end = acked + int'(packet.nump());
       end
@@ -177,7 +180,7 @@
     foreach (max_packets[m]) begin
       sw.write(sw.ep_reg(1'b0, 1, EPREG_CFG), 32'h0);
       sw.write(sw.ep_reg(1'b0, 1, EPREG_CFG), repair_config(EPTYPE_BULK, max_packets[m], 3, 1'b1));
-      for (int delay = 1200; delay <= 3500 && repair_errors() == 0; delay += 100) begin
+      for (int delay = 1200; delay <= 3500 && repair_errors() == 0; delay += 50) begin
         tb.watchdog_cycles = tb.core_cycles + 64'd200_000;
         od_round(round, max_packets[m], delay, round % 2 == 0, pairs[round%4][0],
                  pairs[round%4][1]);

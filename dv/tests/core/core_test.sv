@@ -771,7 +771,7 @@ module tb_test #(
       "repair_out_disable": expect_count(ERR_DPP_DISCARDED, 3, 12);
 
       // DPs in flight at the disable, at most a burst of three in each round
-      "out_disable_read": expect_count(ERR_DPP_DISCARDED, 0, 3 * 48);
+      "out_disable_read": expect_count(ERR_DPP_DISCARDED, 0, 3 * 94);
 
       // DPs of a burst of four that meet a full buffer in every round
       "repair_erdy_behind_nrdy": begin
