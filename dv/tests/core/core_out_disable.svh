@@ -3,6 +3,7 @@
   bit od_stop;
   realtime od_last_beat;
   int od_rounds;
+  realtime od_gap;
 
   // Track the last AXI write data beat
   always @(posedge tb.core_clk)
@@ -110,15 +111,16 @@
       begin
         sw.doorbell(1'b0, 1);
         #(real'(delay_ns) * 1000.0);
-        reading = ($realtime - od_last_beat) < 20000.0;
+        od_gap = $realtime - od_last_beat;
+        reading = od_gap < 20000.0;
         sw.write(sw.ep_reg(1'b0, 1, EPREG_CFG), enabled & ~(32'h1 << CFG_ENABLE_BIT));
         od_stop = 1'b1;
         if (at_once) sw.write(sw.ep_reg(1'b0, 1, EPREG_CFG), enabled);
       end
     join
     if (reading) od_rounds++;
-    note($sformatf("%s: %0d packets acknowledged, DMA %s at the disable", what, acked,
-                   reading ? "writing packet data" : "idle on AXI"));
+    note($sformatf("%s: %0d packets acknowledged, DMA %s at the disable, last W beat %0.0f ns before it",
+                   what, acked, reading ? "writing packet data" : "idle on AXI", od_gap / 1000.0));
 
     // The short transfer sent at once lands in the buffer while the ring is halted
     host.out_seq[1] = 0;
