@@ -4,10 +4,15 @@
   realtime od_last_beat;
   int od_rounds;
   realtime od_gap;
+  realtime od_disabled;
+  realtime od_after;
 
   // Track the last AXI write data beat
   always @(posedge tb.core_clk)
-    if (tb.axi_wvalid && tb.dut.axi_wready) od_last_beat = $realtime;
+    if (tb.axi_wvalid && tb.dut.axi_wready) begin
+      if (od_stop && od_after == 0.0) od_after = $realtime;
+      od_last_beat = $realtime;
+    end
 
   // Host side of the old transfer: a window of MAX_BURST packets that stops sending at the
   // disable and keeps taking responses until the device falls silent
@@ -54,6 +59,8 @@
     byte unsigned stored[$];
     filled = 1'b0;
     untouched = status == 32'h0;
+    note($sformatf("%s: old descriptor %0d of %0d bytes at byte %0d, status 0x%08h", what, index,
+                   length, offset, status));
     if (untouched) return;
     check(may_start && status[31] &&
               ((code == 1 && actual == length) ||
@@ -112,12 +119,15 @@
         sw.doorbell(1'b0, 1);
         #(real'(delay_ns) * 1000.0);
         od_gap = $realtime - od_last_beat;
-        reading = od_gap < 20000.0;
+        od_after = 0.0;
         sw.write(sw.ep_reg(1'b0, 1, EPREG_CFG), enabled & ~(32'h1 << CFG_ENABLE_BIT));
+        od_disabled = $realtime;
         od_stop = 1'b1;
         if (at_once) sw.write(sw.ep_reg(1'b0, 1, EPREG_CFG), enabled);
       end
     join
+    // Count the disables that fall among the packet's data beats, which trail the buffer reads
+    reading = od_gap < 300000.0 && od_after > 0.0 && od_after - od_disabled < 300000.0;
     if (reading) od_rounds++;
     note($sformatf("%s: %0d packets acknowledged, DMA %s at the disable, last W beat %0.0f ns before it",
                    what, acked, reading ? "writing packet data" : "idle on AXI", od_gap / 1000.0));
