@@ -664,6 +664,7 @@ module tb_test #(
   `include "dv/tests/core/core_test_faults.svh"
   `include "dv/tests/core/core_resets.svh"
   `include "dv/tests/core/core_repairs.svh"
+  `include "dv/tests/core/core_in_share.svh"
 `ifdef AZ_RAM_FAULTS
   `include "dv/tests/tb_test_ecc.svh"
 `endif
@@ -1004,6 +1005,9 @@ module tb_test #(
 
     end else if (name == "streams_bulk") begin
       streams_bulk();
+
+    end else if (name == "in_share_random") begin
+      in_share_random();
 
     end else if (name == "in_retry_race") begin
       in_retry_race(160);
