@@ -31,6 +31,8 @@
     core_scoreboard board[16];
     int stretch_us;
     bit stretching;
+    bit queued;
+    realtime start;
     bit ok;
 
     memory.ready_percent = 70;
@@ -78,8 +80,10 @@
 
     stretch_us = $urandom_range(60, 40);
     stretching = 1'b1;
+    queued = 1'b0;
+    start = $realtime;
     fork
-      // Software: queue every descriptor with doorbells at random times within 10 us
+      // Software: queue every descriptor with doorbells at random times
       begin
         int next[16];
         int left = 0;
@@ -106,9 +110,10 @@
             next[ep]++;
             left--;
           end
-          #(real'($urandom_range(2000, 0)) * 1.0e3);
+          #(real'($urandom_range(250, 0)) * 1.0e3);
           sw.doorbell(1'b1, ep);
         end
+        queued = 1'b1;
         note("every descriptor queued");
       end
 
@@ -122,7 +127,8 @@
               bit host_ok;
               foreach (transfer_bytes[e][t]) begin
                 if (e == victim && t == 0) #(real'(stretch_us) * 1.0e6);
-                else if ($urandom_range(3, 0) == 0) #(real'($urandom_range(20, 5)) * 1.0e6);
+                else if (!stretching && $urandom_range(3, 0) == 0)
+                  #(real'($urandom_range(20, 5)) * 1.0e6);
                 host.bulk_in(e, max_packet[e], burst[e], transfer_bytes[e][t], received, host_ok);
                 check(host_ok, $sformatf("EP%0d IN transfer %0d did not complete", e, t));
                 taken[e] += received.size();
@@ -138,21 +144,28 @@
       // Progress while the victim is unread. The channel must leave the victim at its next
       // packet boundary, so any other endpoint with work gets a packet within one packet fill
       // of the victim and one of its own plus one DP time, about 6 us with AXI stalls at Gen 1.
-      // 25 us is allowed, from 15 us after the start (every doorbell rung) to the stretch end.
+      // At least 20 us is allowed, from the last doorbell to 1 us before the stretch ends. The
+      // other readers do not pause during the stretch.
       begin
         int seq_before[16];
         int left_before[16];
-        #15.0e6;
+        realtime window_start;
+        wait (queued);
+        #1.0e6;
+        window_start = $realtime;
         for (int ep = 1; ep <= eps; ep++) begin
           seq_before[ep]  = host.in_seq[ep];
           left_before[ep] = total[ep] - taken[ep];
         end
-        #(real'(stretch_us - 15) * 1.0e6 - 1.0e6);
+        #(start + real'(stretch_us - 1) * 1.0e6 - $realtime);
+        check(($realtime - window_start) / 1.0e6 >= 20.0, $sformatf(
+              "progress window of %0.1f us, the doorbells took too long",
+              ($realtime - window_start) / 1.0e6));
         for (int ep = 1; ep <= eps; ep++) begin
           if (ep == victim || left_before[ep] == 0) continue;
           check(host.in_seq[ep] != seq_before[ep] || host_done[ep], $sformatf(
-                "EP%0d IN: no packet in %0d us while EP%0d was unread, %0d bytes still to send",
-                ep, stretch_us - 16, victim, left_before[ep]));
+                "EP%0d IN: no packet in %0.1f us while EP%0d was unread, %0d bytes still to send",
+                ep, ($realtime - window_start) / 1.0e6, victim, left_before[ep]));
         end
         stretching = 1'b0;
       end
