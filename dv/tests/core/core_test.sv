@@ -1009,6 +1009,9 @@ module tb_test #(
     end else if (name == "in_share_random") begin
       in_share_random();
 
+    end else if (name == "in_share_abort") begin
+      in_share_random(1'b1);
+
     end else if (name == "in_retry_race") begin
       in_retry_race(160);
 
