@@ -666,6 +666,7 @@ module tb_test #(
   `include "dv/tests/core/core_repairs.svh"
   `include "dv/tests/core/core_in_park.svh"
   `include "dv/tests/core/core_out_disable.svh"
+  `include "dv/tests/core/core_in_share.svh"
 `ifdef AZ_RAM_FAULTS
   `include "dv/tests/tb_test_ecc.svh"
 `endif
@@ -1017,6 +1018,11 @@ module tb_test #(
       in_park_unread(1'b1);
     end else if (name == "out_disable_read") begin
       out_disable_read();
+    end else if (name == "in_share_random") begin
+      in_share_random();
+
+    end else if (name == "in_share_abort") begin
+      in_share_random(1'b1);
 
     end else if (name == "in_retry_race") begin
       in_retry_race(160);
