@@ -183,6 +183,8 @@ module az_dma #(
   wire in_done_ready;
   wire in_boundary;
   wire in_parkable;
+  wire in_waiting;
+  wire [23:0] in_moved;
   wire [IN_EPS:0] in_abort_ring;
   wire [3:0] in_done_code;
   wire [23:0] in_done_len;
@@ -526,6 +528,8 @@ module az_dma #(
       .in_done_len(in_done_len),
       .in_boundary(in_boundary),
       .in_parkable(in_parkable),
+      .in_waiting(in_waiting),
+      .in_moved(in_moved),
       .out_desc_valid(out_desc_valid),
       .out_desc_take(out_desc_take),
       .out_desc_ep(out_desc_ep),
@@ -575,6 +579,8 @@ module az_dma #(
       .done_len(in_done_len),
       .boundary(in_boundary),
       .parkable(in_parkable),
+      .waiting(in_waiting),
+      .moved(in_moved),
       .data_req_valid(in_req_valid),
       .data_req_ready(in_req_ready),
       .data_req_addr(in_req_addr),

@@ -117,6 +117,8 @@ module az_dma_desc #(
     input wire [23:0] in_done_len,
     input wire in_boundary,
     input wire in_parkable,
+    input wire in_waiting,
+    input wire [23:0] in_moved,
 
     // OUT engine
     output wire out_desc_valid,
@@ -269,6 +271,8 @@ module az_dma_desc #(
   wire [23:0] engine_done_len[0:1];
   wire [1:0] engine_boundary = {out_boundary, in_boundary};
   wire [1:0] engine_parkable = {out_parkable, in_parkable};
+  wire [1:0] engine_waiting = {1'b0, in_waiting};
+  wire in_park;
   assign engine_done_code[0] = in_done_code;
   assign engine_done_code[1] = out_done_code;
   assign engine_done_len[1]  = out_done_len;
@@ -342,6 +346,8 @@ module az_dma_desc #(
       .ring_load_offset(ring_load_offset),
       .ring_rewind(in_rewind_all),
       .in_abort_all(abort_ring[15:0]),
+      .in_park(in_park),
+      .in_moved(in_moved),
       .prot_in_ack_valid(prot_in_ack_valid),
       .prot_in_ack_ep(prot_in_ack_ep),
       .prot_in_ack_release(prot_in_ack_release),
@@ -380,9 +386,9 @@ module az_dma_desc #(
       wire [23:0] desc_len;
       wire [3:0] ep;
       wire [15:0] dequeue_next;
-      // Channel 0 never parks
-      /* verilator lint_off UNUSEDSIGNAL */
+      // Channel 0 parks without a status to keep
       wire park;
+      /* verilator lint_off UNUSEDSIGNAL */
       wire park_ioc;
       /* verilator lint_on UNUSEDSIGNAL */
       az_dma_desc_chan #(
@@ -411,6 +417,7 @@ module az_dma_desc #(
           .engine_done_len(engine_done_len[channel]),
           .engine_boundary(engine_boundary[channel]),
           .engine_parkable(engine_parkable[channel]),
+          .engine_waiting(engine_waiting[channel]),
           .desc_valid(chan_desc_valid[channel]),
           .desc_addr(desc_addr),
           .desc_len(desc_len),
@@ -453,6 +460,8 @@ module az_dma_desc #(
       if (channel == 1) begin : g_park
         assign out_park = park;
         assign out_park_ioc = park_ioc;
+      end else begin : g_park_in
+        assign in_park = park;
       end
     end
   endgenerate

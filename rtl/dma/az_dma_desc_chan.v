@@ -33,6 +33,7 @@ module az_dma_desc_chan #(
     input wire [23:0] engine_done_len,
     input wire engine_boundary,
     input wire engine_parkable,
+    input wire engine_waiting,
     output wire desc_valid,
     output wire [63:0] desc_addr,
     output wire [23:0] desc_len,
@@ -215,6 +216,10 @@ module az_dma_desc_chan #(
   wire park_in = (CHANNEL == 0) & engine_parkable & waiting_software;
   wire park_out = (CHANNEL == 1) & engine_parkable &
         (others_want | ring_hold[ring_id]) & (fetch_state_q == FETCH_IDLE);
+  // Hand a started IN descriptor back at a packet boundary when its endpoint has
+  // no free fill slot and other IN rings have work. It is fetched again later
+  // and resumes past the bytes it has moved.
+  wire park_wait = (CHANNEL == 0) & engine_waiting & others_want & (fetch_state_q == FETCH_IDLE);
   // Set aside the packet of a stream IN ring at its limit of unacknowledged descriptors
   // when other IN rings have work. Its untaken descriptors are fetched again.
   wire park_full = (CHANNEL == 0) & engine_parkable & quiet & stream_full[ep_q] & others_want;
@@ -228,7 +233,7 @@ module az_dma_desc_chan #(
         (drained & (fetched_all | (turn_q & others_want))) |
         (quiet & ring_hold[ring_id] & ~self_complete))) |
         hand_over |
-        ((park_in | park_out | park_full) & ~flushing_q & ~abort_q));
+        ((park_in | park_out | park_full | park_wait) & ~flushing_q & ~abort_q));
 
   // Drop the partly filled packet of an IN ring that stops on an error between
   // descriptors, because the engine reaches no packet boundary by itself
@@ -280,8 +285,8 @@ module az_dma_desc_chan #(
         active_q <= 1'b0;
         flushing_q <= 1'b0;
         abort_q <= 1'b0;
-        wr_q <= park_out ? done_q : take_q;
-        if (park_out) take_q <= done_q;
+        wr_q <= (park_out | park_wait) ? done_q : take_q;
+        if (park_out || park_wait) take_q <= done_q;
       end
 
       // Start at the ring's dequeue index
@@ -381,7 +386,7 @@ module az_dma_desc_chan #(
   assign desc_eot = entry_eot[head];
   assign abort = abort_q | drop_q;
   assign release_ep = release_now;
-  assign park = release_now & park_out;
+  assign park = release_now & (park_out | park_wait);
   assign park_ioc = entry_ioc[oldest];
   assign dequeue_next = dequeue_all[16*ring_id+:16] + 16'd1;
 

@@ -18,6 +18,10 @@ module az_dma_desc_restart #(
     input wire [15:0] ring_rewind,
     input wire [15:0] in_abort_all,
 
+    // Descriptor handed back by the IN channel, with the bytes it has moved
+    input wire in_park,
+    input wire [23:0] in_moved,
+
     // Host acknowledgements of IN packets
     input wire prot_in_ack_valid,
     input wire [3:0] prot_in_ack_ep,
@@ -78,6 +82,7 @@ module az_dma_desc_restart #(
   reg [23:0] skip_q[0:15];
   reg [15:0] skip_take_q;
   reg [15:0] skip_done_q;
+  reg [15:0] skip_park_q;
   reg [23:0] held_len_q[0:16*HELD_DEPTH-1];
   reg [3:0] held_count_q[0:15];
   reg [15:0] forgot_q;
@@ -174,6 +179,7 @@ module az_dma_desc_restart #(
       end
       skip_take_q <= 16'd0;
       skip_done_q <= 16'd0;
+      skip_park_q <= 16'd0;
       forgot_q <= 16'd0;
       taken_q <= 3'd0;
       full_hold_q <= 16'd0;
@@ -218,7 +224,7 @@ module az_dma_desc_restart #(
       held_clear_q <= held_clear;
       late_busy_q <= late_busy;
       release_void_q <= late_busy & (release_void | held_clear[late_ep_q]);
-      taken_q <= taken_q + {2'd0, in_desc_take} - {2'd0, done_pop};
+      taken_q <= taken_q + {2'd0, in_desc_take} - {2'd0, done_pop} - {2'd0, in_park};
 
       for (restart_ep = 0; restart_ep < 16; restart_ep = restart_ep + 1) begin
         if (ring_load_valid && ring_load_id == {1'b0, restart_ep[3:0]}) begin
@@ -262,11 +268,31 @@ module az_dma_desc_restart #(
         skip_q[ring_load_id[3:0]] <= ring_load_offset;
         skip_take_q[ring_load_id[3:0]] <= ring_load_offset != 24'd0;
         skip_done_q[ring_load_id[3:0]] <= ring_load_offset != 24'd0;
+        skip_park_q[ring_load_id[3:0]] <= 1'b0;
       end else begin
         if (in_desc_take) skip_take_q[chan_ep] <= 1'b0;
         if (done_pop) begin
           skip_take_q[chan_ep] <= 1'b0;
           skip_done_q[chan_ep] <= 1'b0;
+          skip_park_q[chan_ep] <= 1'b0;
+        end
+
+        // Resume a handed-back descriptor past its moved bytes, and count them in its completion
+        if (in_park) begin
+          skip_q[chan_ep] <= in_moved;
+          skip_take_q[chan_ep] <= 1'b1;
+          skip_done_q[chan_ep] <= 1'b1;
+          skip_park_q[chan_ep] <= 1'b1;
+        end
+
+        // Forget the place of a handed-back descriptor whose ring is aborted
+        for (restart_ep = 0; restart_ep < 16; restart_ep = restart_ep + 1) begin
+          if (in_abort_all[restart_ep] && skip_park_q[restart_ep] &&
+              (skip_take_q[restart_ep] || !(chan_active && chan_ep == restart_ep[3:0]))) begin
+            skip_take_q[restart_ep] <= 1'b0;
+            skip_done_q[restart_ep] <= 1'b0;
+            skip_park_q[restart_ep] <= 1'b0;
+          end
         end
       end
     end

@@ -28,6 +28,8 @@ module az_dma_in #(
     output wire [23:0] done_len,
     output wire boundary,
     output wire parkable,
+    output wire waiting,
+    output wire [23:0] moved,
 
     // Buffer reads
     output wire data_req_valid,
@@ -317,6 +319,9 @@ module az_dma_in #(
         packet_open_q  <= 1'b0;
         packet_bytes_q <= 11'd0;
       end
+
+      // Hand a descriptor that waits for a fill slot back to the channel
+      if (release_ep && waiting) issue_state_q <= ISSUE_IDLE;
     end
   end
 
@@ -475,6 +480,8 @@ module az_dma_in #(
       // Hold an offered commit through an abort
       commit_held_q <= commit_send & ~dib_ready;
 
+      if (release_ep && waiting) desc_bytes_q <= 24'd0;
+
       if (stop) discard_q <= 1'b1;
       if (release_ep) begin
         discard_q <= 1'b0;
@@ -557,6 +564,14 @@ module az_dma_in #(
   // A packet can be parked between descriptors, once every burst has returned
   assign parkable = (issue_state_q == ISSUE_IDLE) & info_empty & (return_state_q == RETURN_IDLE) &
       ~stop & ~discard_q & packet_open_q & ~packet_pending_q & ~align_busy;
+
+  // A started descriptor can be handed back between two of its packets while its
+  // endpoint has no free fill slot. Stream and isochronous rings and EP0 keep it.
+  assign waiting = (issue_state_q == ISSUE_CALC) & (skip_step_q == 2'd0) & ~packet_open_q &
+      ~packet_pending_q & (holdoff_q == 2'd0) & ~space_all[ep_q] & info_empty &
+      (return_state_q == RETURN_IDLE) & ~stop & ~discard_q & ~align_busy & ~bytes_carry_q &
+      ~iso_q & (ep_q != 4'd0) & ~cfg_all[32*ep_q+CFG_STREAMS_BIT];
+  assign moved = skip_q + desc_bytes_q;
 
   assign boundary = (issue_state_q == ISSUE_IDLE) & info_empty & (return_state_q == RETURN_IDLE) &
       (stop | (~packet_open_q & ~packet_pending_q));
