@@ -127,9 +127,11 @@ slot and the engine's last packet has been committed. A ring whose next
 descriptor waits for a fill slot gives up the IN channel at the packet
 boundary when another IN ring has work, and the descriptor is fetched again
 when the ring next gets the channel. A descriptor that the engine has started
-keeps the IN channel until all its bytes are in the buffer, so a descriptor
-that needs more packets than its endpoint has free slots makes the other IN
-rings wait until the host takes a packet from that endpoint.
+and that waits for a fill slot between two of its packets is parked in the
+same way when another IN ring has work. The DMA keeps the number of bytes it
+has moved, and the descriptor resumes at its next packet when it is fetched
+again. Its completion gives the whole length. Descriptors of EP0, of
+isochronous rings and of stream rings are not parked once started.
 
 Isochronous IN
 --------------

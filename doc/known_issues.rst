@@ -490,13 +490,13 @@ Weaknesses
        from the receive clock, with +67.2 ps on the minimum delay of 0. The
        crossing slack of the RTL with the three-stage error count was not
        measured.
-   * - IN descriptor channel hold
-     - An IN descriptor that the engine has started keeps the IN channel
-       until all its bytes are in the buffer. A descriptor that needs more
-       packets than its endpoint has free fill slots therefore makes the
-       other IN rings wait until the host takes a packet from that
-       endpoint. A descriptor that has not started never holds the channel
-       (``dma_hold``).
+   * - Abort of a parked IN descriptor
+     - An abort of an IN ring whose started descriptor is parked for a full
+       endpoint does not complete that descriptor with code 3. The
+       descriptor stays queued, and once the halt is cleared it is sent
+       again from its first byte (``dma_inpark_abort``). Descriptors of EP0,
+       of isochronous rings and of stream rings are not parked once started,
+       so they keep the IN channel until all their bytes are in the buffer.
    * - Gen 1 descrambler restart after a short loss
      - The descrambler starts its ordered-set walk and LFSR again only once
        the read side has stalled for two cycles while the alignment,

@@ -1550,6 +1550,117 @@ module tb_dma;
     if (in_handovers == handovers) fail("IN 1 never let the channel go with its head queued");
   endtask
 
+  // A started IN descriptor on a full endpoint must let another IN ring through
+  task automatic inpark_case(input bit abort_first, input longint area);
+    desc_t first, other, after;
+    byte first_data[$], other_data[$], after_data[$];
+    desc_t descs[$];
+    byte streams[$][$];
+    packet_t expected[$];
+    int packets_1 = in_packets[1].size();
+    int packets_2 = in_packets[2].size();
+    int index_1 = producer[0][1];
+    int index_2 = producer[0][2];
+    longint start = cycle;
+    longint posted;
+    string what = abort_first ? "IN parked, then aborted" : "IN parked at a packet boundary";
+
+    // Queue one descriptor on IN 1 longer than its fill slots, with the host away
+    $display("tb_dma: %s", what);
+    host_reads_in = 0;
+    first.addr = area + 3;
+    first.len = 1024 * (in_slots + 3) + 300;
+    first.eot = 1;
+    first.ioc = 1;
+    random_buffer(first.addr, first.len, first_data);
+    post(0, 1, first);
+    while (in_packets[1].size() != packets_1 + in_slots || in_free[1] != 0) begin
+      @(posedge clk);
+      if (cycle - start > 50000) begin
+        fail($sformatf("%s: IN 1 never filled its slots", what));
+        host_reads_in = 1;
+        return;
+      end
+    end
+    repeat (200) @(posedge clk);
+
+    // Queue a short descriptor on IN 2, which must move while IN 1 stays unread
+    other.addr = area + 64'h8005;
+    other.len = 777;
+    other.eot = 1;
+    other.ioc = 0;
+    random_buffer(other.addr, other.len, other_data);
+    post(0, 2, other);
+    posted = cycle;
+    while (consumer(0, 2) != ((index_2 + 1) & 16'hFFFF) || in_packets[2].size() == packets_2) begin
+      @(posedge clk);
+      if (cycle - posted > 3000) begin
+        fail($sformatf("%s: IN 2 waited %0d cycles behind the started descriptor of IN 1",
+                       what, cycle - posted));
+        break;
+      end
+    end
+    $display("tb_dma: %s: IN 2 served %0d cycles after its doorbell", what, cycle - posted);
+    if (in_packets[1].size() != packets_1 + in_slots)
+      fail($sformatf("%s: IN 1 sent %0d packets unread, expected %0d", what,
+                     in_packets[1].size() - packets_1, in_slots));
+    check_status(0, 2, index_2, 1, other.len, what);
+    descs = '{other};
+    streams = '{other_data};
+    expect_in_packets(descs, streams, 512, expected);
+    compare_in(2, packets_2, expected, what);
+
+    if (abort_first) begin
+      // Abort IN 1 while its descriptor is parked
+      command(0, 1, 5'b00001);
+      wait_consumer(0, 1, index_1 + 1, what);
+      repeat (200) @(posedge clk);
+      check_status(0, 1, index_1, 3, 1024 * in_slots, what);
+      host_reads_in = 1;
+      while (in_taken[1] < in_packets[1].size()) @(posedge clk);
+      command(0, 1, 5'b00010);
+      repeat (100) @(posedge clk);
+
+      // A new descriptor on IN 1 starts at its own first byte
+      after.addr = area + 64'h9001;
+      after.len = 1500;
+      after.eot = 1;
+      after.ioc = 0;
+      random_buffer(after.addr, after.len, after_data);
+      packets_1 = in_packets[1].size();
+      post(0, 1, after);
+      wait_consumer(0, 1, index_1 + 2, what);
+      repeat (200) @(posedge clk);
+      check_status(0, 1, index_1 + 1, 1, after.len, what);
+      descs = '{after};
+      streams = '{after_data};
+      expect_in_packets(descs, streams, 1024, expected);
+      compare_in(1, packets_1, expected, what);
+    end else begin
+      // Let the host read IN 1, which must finish with every byte once
+      host_reads_in = 1;
+      wait_consumer(0, 1, index_1 + 1, what);
+      repeat (200) @(posedge clk);
+      check_status(0, 1, index_1, 1, first.len, what);
+      descs = '{first};
+      streams = '{first_data};
+      expect_in_packets(descs, streams, 1024, expected);
+      compare_in(1, packets_1, expected, what);
+    end
+    host_reads_in = 1;
+    while (in_taken[1] < in_packets[1].size() || in_taken[2] < in_packets[2].size())
+      @(posedge clk);
+  endtask
+
+  task automatic test_inpark();
+    inpark_case(0, HIGH + 64'h1_0000);
+    inpark_case(0, HIGH + 64'h3_0000);
+  endtask
+
+  task automatic test_inpark_abort();
+    inpark_case(1, HIGH + 64'h1_0000);
+  endtask
+
   task automatic test_errors();
     desc_t descs[$];
     byte streams[$][$];
@@ -2009,6 +2120,8 @@ module tb_dma;
       "iso": test_iso();
       "handover": test_handover();
       "hold": test_hold();
+      "inpark": test_inpark();
+      "inpark_abort": test_inpark_abort();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
