@@ -273,6 +273,12 @@ module az_dma_desc #(
   wire [1:0] engine_parkable = {out_parkable, in_parkable};
   wire [1:0] engine_waiting = {1'b0, in_waiting};
   wire in_park;
+  wire in_park_ioc;
+  wire [15:0] in_parked;
+  wire [23:0] in_park_query_len;
+  wire [15:0] in_parked_done;
+  wire [15:0] in_park_abort_q;
+  wire [4:0] parked_ring_q;
   assign engine_done_code[0] = in_done_code;
   assign engine_done_code[1] = out_done_code;
   assign engine_done_len[1]  = out_done_len;
@@ -348,6 +354,10 @@ module az_dma_desc #(
       .in_abort_all(abort_ring[15:0]),
       .in_park(in_park),
       .in_moved(in_moved),
+      .in_parked(in_parked),
+      .in_park_query_ep(parked_ring_q[3:0]),
+      .in_park_query_len(in_park_query_len),
+      .in_parked_done(in_parked_done),
       .prot_in_ack_valid(prot_in_ack_valid),
       .prot_in_ack_ep(prot_in_ack_ep),
       .prot_in_ack_release(prot_in_ack_release),
@@ -386,11 +396,8 @@ module az_dma_desc #(
       wire [23:0] desc_len;
       wire [3:0] ep;
       wire [15:0] dequeue_next;
-      // Channel 0 parks without a status to keep
       wire park;
-      /* verilator lint_off UNUSEDSIGNAL */
       wire park_ioc;
-      /* verilator lint_on UNUSEDSIGNAL */
       az_dma_desc_chan #(
           .CHANNEL(channel),
           .IN_EPS(IN_EPS),
@@ -462,6 +469,7 @@ module az_dma_desc #(
         assign out_park_ioc = park_ioc;
       end else begin : g_park_in
         assign in_park = park;
+        assign in_park_ioc = park_ioc;
       end
     end
   endgenerate
@@ -508,7 +516,6 @@ module az_dma_desc #(
   wire [15:0] park_close_q;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [3:0] parked_code_q;
-  wire [4:0] parked_ring_q;
   wire [23:0] parked_len_q;
   wire [15:0] parked_next_q;
   wire parked_ioc_q;
@@ -540,12 +547,20 @@ module az_dma_desc #(
       .out_parked(out_parked),
       .out_park_query_ep(out_park_query_ep),
       .out_park_query_len(out_park_query_len),
+      .in_abort_ring(abort_ring[15:0]),
+      .in_desc_take(in_desc_take),
+      .in_park(in_park),
+      .in_park_ioc(in_park_ioc),
+      .in_parked(in_parked),
+      .in_park_query_len(in_park_query_len),
+      .in_parked_done(in_parked_done),
       .wb_busy(|chan_done_req),
       .wb_req_ready(wb_req_ready),
       .parked_valid(parked_valid),
       .parked_take(parked_take),
       .park_abort_q(park_abort_q),
       .park_close_q(park_close_q),
+      .in_park_abort_q(in_park_abort_q),
       .parked_code_q(parked_code_q),
       .parked_ring_q(parked_ring_q),
       .parked_len_q(parked_len_q),
@@ -666,7 +681,7 @@ module az_dma_desc #(
       .abort_request(abort_request),
       .clear_halt_ring(clear_halt_ring),
       .ring_retiring(ring_retiring),
-      .park_abort(park_abort_q),
+      .park_abort({park_abort_q, in_park_abort_q}),
       .reg_doorbell_valid(reg_doorbell_valid),
       .doorbell_ring(doorbell_ring),
       .doorbell_index(reg_doorbell_value[15:0]),

@@ -13,7 +13,7 @@ module az_dma_desc_index #(
     input wire [31:0] abort_request,
     input wire [31:0] clear_halt_ring,
     input wire [31:0] ring_retiring,
-    input wire [15:0] park_abort,
+    input wire [31:0] park_abort,
     input wire reg_doorbell_valid,
     input wire [4:0] doorbell_ring,
     input wire [15:0] doorbell_index,
@@ -164,7 +164,7 @@ module az_dma_desc_index #(
       if (resp_valid) consumer_q[resp_ring] <= consumer_q[resp_ring] + 16'd1;
 
       for (scan = 0; scan < RINGS; scan = scan + 1) begin
-        if (clear_halt_ring[scan] && !(scan >= 16 && park_abort[scan%16]) &&
+        if (clear_halt_ring[scan] && !park_abort[scan] &&
             !ring_retiring[scan]) begin
           halted_q[scan] <= 1'b0;
           cause_q[scan]  <= HALT_NONE;
@@ -285,7 +285,7 @@ module az_dma_desc_index #(
           halt_shown_q[scan] <= 1'b0;
         end else if (!(chan_active[scan/16] && chan_ep[scan/16] == scan[3:0]) &&
                      dequeue_q[scan] == consumer_q[scan] && !resp_valid &&
-                     !(scan >= 16 && park_abort[scan%16]) && !ring_retiring[scan]) begin
+                     !park_abort[scan] && !ring_retiring[scan]) begin
           halt_shown_q[scan] <= 1'b1;
         end
       end

@@ -31,6 +31,13 @@ module az_dma_desc_parked #(
     input wire [OUT_EPS:0] out_parked,
     output wire [3:0] out_park_query_ep,
     input wire [23:0] out_park_query_len,
+    input wire [15:0] in_abort_ring,
+    input wire in_desc_take,
+    input wire in_park,
+    input wire in_park_ioc,
+    input wire [15:0] in_parked,
+    input wire [23:0] in_park_query_len,
+    output wire [15:0] in_parked_done,
 
     // Status write, after the channels' own completions
     input wire wb_busy,
@@ -39,6 +46,7 @@ module az_dma_desc_parked #(
     output wire parked_take,
     output reg [15:0] park_abort_q,
     output reg [15:0] park_close_q,
+    output reg [15:0] in_park_abort_q,
     output reg [3:0] parked_code_q,
     output reg [4:0] parked_ring_q,
     output reg [23:0] parked_len_q,
@@ -62,12 +70,14 @@ module az_dma_desc_parked #(
 
   // Two kinds of descriptor get their status here, one at a time and after the
   // channels' own completions. An abort of an OUT ring whose descriptor is
-  // parked in the engine completes that descriptor with the aborted code and
-  // the bytes it has written, and the unload of a stream ring does the same
+  // parked in the engine, or of an IN ring whose descriptor was handed back
+  // between packets, completes that descriptor with the aborted code and the
+  // bytes it has moved, and the unload of a stream ring does the same
   // with the unloaded code. A new SETUP completes every EP0 descriptor that
   // was queued before it with the aborted code and length 0, once the channel
   // has finished the ones in progress, and the EP0 rings go on running.
   reg [15:0] park_ioc_q;
+  reg [15:0] in_park_ioc_q;
   reg [1:0] retire_q;
   reg [15:0] retire_target_q[0:1];
   reg [2:0] parked_state_q;
@@ -80,13 +90,17 @@ module az_dma_desc_parked #(
   wire [15:0] out_close_all = {{(15 - OUT_EPS) {1'b0}}, ring_close};
   // A descriptor that the engine takes back in the cycle of the abort completes there
   wire [15:0] out_taking = out_desc_take ? (16'd1 << chan_ep[7:4]) : 16'd0;
+  wire [15:0] in_taking = in_desc_take ? (16'd1 << chan_ep[3:0]) : 16'd0;
 
-  // Lowest ring with a parked descriptor to complete
+  // Lowest ring with a parked descriptor to complete, OUT rings first
   reg [3:0] parked_pick;
+  reg [3:0] in_pick;
   always @(*) begin
     parked_pick = 4'd0;
+    in_pick = 4'd0;
     for (scan = 15; scan >= 0; scan = scan - 1) begin
       if (park_abort_q[scan]) parked_pick = scan[3:0];
+      if (in_park_abort_q[scan]) in_pick = scan[3:0];
     end
   end
 
@@ -116,9 +130,11 @@ module az_dma_desc_parked #(
   assign parked_valid = (parked_state_q == PARKED_WRITE);
   assign parked_take  = parked_valid & ~wb_busy & wb_req_ready;
   // A descriptor that the unload finds with no byte written is left to be fetched again
-  wire parked_skip = parked_state_q == PARKED_SLOT && !parked_kind_q &&
+  wire parked_skip = parked_state_q == PARKED_SLOT && !parked_kind_q && parked_ring_q[4] &&
       park_close_q[parked_ring_q[3:0]] && out_park_query_len == 24'd0;
-  wire [15:0] parked_done = ((parked_take && !parked_kind_q) || parked_skip) ?
+  wire [15:0] parked_done = ((parked_take && !parked_kind_q && parked_ring_q[4]) || parked_skip) ?
+      (16'd1 << parked_ring_q[3:0]) : 16'd0;
+  assign in_parked_done = (parked_take && !parked_kind_q && !parked_ring_q[4]) ?
       (16'd1 << parked_ring_q[3:0]) : 16'd0;
   wire parked_ends_retire = parked_take & parked_kind_q & (parked_next_q ==
       retire_target_q[parked_ring_q[4]]);
@@ -128,6 +144,8 @@ module az_dma_desc_parked #(
       park_ioc_q <= 16'd0;
       park_abort_q <= 16'd0;
       park_close_q <= 16'd0;
+      in_park_abort_q <= 16'd0;
+      in_park_ioc_q <= 16'd0;
       parked_code_q <= CODE_ABORTED;
       retire_q <= 2'b00;
       retire_target_q[0] <= 16'd0;
@@ -148,6 +166,9 @@ module az_dma_desc_parked #(
           ~out_taking)) & ~parked_done;
       park_close_q <= (park_close_q | (out_close_all & out_parked_all & ~out_taking)) &
           ~out_abort_ring & ~parked_done;
+      if (in_park) in_park_ioc_q[chan_ep[3:0]] <= in_park_ioc;
+      in_park_abort_q <= (in_park_abort_q | (in_abort_ring & in_parked & ~in_taking)) &
+          ~in_parked_done;
 
       // Note the EP0 descriptors that a new SETUP leaves behind
       if (ctl_setup_valid) begin
@@ -155,7 +176,8 @@ module az_dma_desc_parked #(
         retire_target_q[0] <= ep0_in_target;
         retire_target_q[1] <= ep0_out_target;
       end else begin
-        if (parked_state_q == PARKED_IDLE && park_abort_q == 16'd0 && retire_ready != 2'b00 &&
+        if (parked_state_q == PARKED_IDLE && park_abort_q == 16'd0 && in_park_abort_q == 16'd0 &&
+            retire_ready != 2'b00 &&
             retire_done) begin
           retire_q[retire_pick] <= 1'b0;
         end
@@ -169,6 +191,10 @@ module az_dma_desc_parked #(
             parked_ring_q  <= {1'b1, parked_pick};
             parked_kind_q  <= 1'b0;
             parked_state_q <= PARKED_SLOT;
+          end else if (in_park_abort_q != 16'd0) begin
+            parked_ring_q  <= {1'b0, in_pick};
+            parked_kind_q  <= 1'b0;
+            parked_state_q <= PARKED_SLOT;
           end else if (retire_ready != 2'b00 && !retire_done && !ctl_setup_valid) begin
             parked_ring_q  <= retire_ring;
             parked_kind_q  <= 1'b1;
@@ -179,9 +205,11 @@ module az_dma_desc_parked #(
           parked_slot_q <= dequeue_all[16*parked_ring_q+:16] & parked_mask;
           parked_next_q <= dequeue_all[16*parked_ring_q+:16] + 16'd1;
           parked_base_q <= parked_base[63:4];
-          parked_len_q <= parked_kind_q ? 24'd0 : out_park_query_len;
-          parked_ioc_q <= !parked_kind_q && park_ioc_q[parked_ring_q[3:0]];
-          parked_code_q  <= (!parked_kind_q && park_close_q[parked_ring_q[3:0]]) ?
+          parked_len_q <= parked_kind_q ? 24'd0 :
+              (parked_ring_q[4] ? out_park_query_len : in_park_query_len);
+          parked_ioc_q <= !parked_kind_q && (parked_ring_q[4] ? park_ioc_q[parked_ring_q[3:0]] :
+              in_park_ioc_q[parked_ring_q[3:0]]);
+          parked_code_q  <= (!parked_kind_q && parked_ring_q[4] && park_close_q[parked_ring_q[3:0]]) ?
               CODE_UNLOADED : CODE_ABORTED;
           parked_state_q <= parked_skip ? PARKED_IDLE : PARKED_SUM;
         end

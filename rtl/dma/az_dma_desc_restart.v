@@ -21,6 +21,10 @@ module az_dma_desc_restart #(
     // Descriptor handed back by the IN channel, with the bytes it has moved
     input wire in_park,
     input wire [23:0] in_moved,
+    output wire [15:0] in_parked,
+    input wire [3:0] in_park_query_ep,
+    output wire [23:0] in_park_query_len,
+    input wire [15:0] in_parked_done,
 
     // Host acknowledgements of IN packets
     input wire prot_in_ack_valid,
@@ -105,6 +109,10 @@ module az_dma_desc_restart #(
   wire [10:0] ack_cfg_max_packet = restart_cfg_all[32*prot_in_ack_ep+CFG_MAXP_LSB+:CFG_MAXP_W];
   wire [10:0] ack_max_packet = (ack_cfg_max_packet == 11'd0 || ack_cfg_max_packet > 11'd1024) ?
       11'd1024 : ack_cfg_max_packet;
+  // Handed-back descriptors that no engine has taken again
+  assign in_parked = skip_park_q & skip_take_q;
+  assign in_park_query_len = skip_q[in_park_query_ep];
+
   assign skip_take = skip_take_q[chan_ep] ? skip_q[chan_ep] : 24'd0;
   assign skip_done = skip_done_q[chan_ep] ? skip_q[chan_ep] : 24'd0;
   // An abort, a forget or a disable that empties a ring's queue after the writer chose its
@@ -285,10 +293,9 @@ module az_dma_desc_restart #(
           skip_park_q[chan_ep] <= 1'b1;
         end
 
-        // Forget the place of a handed-back descriptor whose ring is aborted
+        // Forget the place of a handed-back descriptor once its aborted status is taken
         for (restart_ep = 0; restart_ep < 16; restart_ep = restart_ep + 1) begin
-          if (in_abort_all[restart_ep] && skip_park_q[restart_ep] &&
-              (skip_take_q[restart_ep] || !(chan_active && chan_ep == restart_ep[3:0]))) begin
+          if (in_parked_done[restart_ep]) begin
             skip_take_q[restart_ep] <= 1'b0;
             skip_done_q[restart_ep] <= 1'b0;
             skip_park_q[restart_ep] <= 1'b0;
