@@ -23,9 +23,24 @@ Features not built
 Failing tests
 -------------
 
-One test of ``make test`` is listed in ``dv/known_failures.txt``.
-``rx_descramble_both_kinds`` runs the 19 overflows of Gen 1 overflow at a
-change of set (below), and each leaves 17 to 19 wrong symbols.
+Six tests of ``make test`` are listed in ``dv/known_failures.txt``:
+
+* ``rx_descramble_both_kinds`` runs the 19 overflows of Gen 1 overflow at a
+  change of set (below), and each leaves 17 to 19 wrong symbols.
+* ``lfps_delay_u1_exit_large`` and ``lfps_delay_u1_exit_small`` fail as
+  described under Exit LFPS against Ping.LFPS.
+* ``lfps_delay_burst_min_repeat_max_gen1_only_clear_large`` trains through
+  the fallback from SCD1 with the partner at tRepeat 14 us. The device
+  reaches Polling.RxEQ at 522 us, after the testbench's training bound of
+  562 us allows for the TSEQ that follow, so the test stops in Polling.RxEQ.
+  The bound is the testbench's and does not allow for this sequence. With
+  the bound raised by 400 us in a scratch copy, the test reaches U0 at
+  589 us and passes.
+* ``out_disable_read_large`` fails as described under OUT packet emptied by
+  a disable.
+* ``out_disable_read_small`` places no disable inside a packet read at
+  Gen 1, which its own check requires, and counts more discarded DPPs than
+  its bound.
 
 All twelve runs of ``make test-errors``, which runs outside CI, passed with
 no wrong reaction on commit 80164c4, whose RTL differs from the final one
@@ -490,13 +505,27 @@ Weaknesses
        from the receive clock, with +67.2 ps on the minimum delay of 0. The
        crossing slack of the RTL with the three-stage error count was not
        measured.
-   * - Abort of a parked IN descriptor
-     - An abort of an IN ring whose started descriptor is parked for a full
-       endpoint does not complete that descriptor with code 3. The
-       descriptor stays queued, and once the halt is cleared it is sent
-       again from its first byte (``dma_inpark_abort``). Descriptors of EP0,
-       of isochronous rings and of stream rings are not parked once started,
-       so they keep the IN channel until all their bytes are in the buffer.
+   * - IN channel hold of EP0 and stream rings
+     - A started descriptor of EP0 or of a stream IN ring is not handed back
+       when its endpoint is full, so it keeps the IN channel until all its
+       bytes are in the buffer. A host that leaves such an endpoint unread
+       stops the other IN endpoints until it reads it. Bulk and interrupt
+       rings without streams are handed back (``in_park_unread_small``,
+       ``in_share_random_large``).
+   * - OUT packet emptied by a disable
+     - When ``CFG.ENABLE`` is cleared while the DMA reads a packet from the
+       OUT buffer, the bytes of that packet not yet read are written to
+       memory as zeros, and the aborted descriptor's length counts them. The
+       descriptor then holds bytes that the host did not send
+       (``out_disable_read_large``).
+   * - Exit LFPS against Ping.LFPS
+     - Widened by the 50 ns envelope delay, a 300 ns exit LFPS and a 200 ns
+       Ping.LFPS can both arrive as an envelope of about 250 ns. The engine
+       takes 8 ticks or fewer as a Ping.LFPS and 9 ticks as an exit, so a
+       300 ns exit LFPS whose rise is delayed by 50 ns is not answered
+       (``lfps_delay_u1_exit_large``, ``lfps_delay_u1_exit_small``). A
+       partner that sends its exit LFPS until it sees the answer is
+       answered.
    * - Gen 1 descrambler restart after a short loss
      - The descrambler starts its ordered-set walk and LFSR again only once
        the read side has stalled for two cycles while the alignment,
