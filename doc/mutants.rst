@@ -312,7 +312,7 @@ is the line that was run.
      - killed
    * - M17
      - dma
-     - ``az_dma_desc_chan.v:281``
+     - ``az_dma_desc_chan.v:286``
      - control
      - ``flushing_q <= 1'b0;``
      - ``flushing_q <= 1'b1;``
@@ -320,7 +320,7 @@ is the line that was run.
      - killed
    * - M18
      - dma
-     - ``az_dma_out.v:397``
+     - ``az_dma_out.v:437``
      - control
      - ``if (!seg_empty) begin``
      - ``if (seg_empty) begin``
@@ -336,7 +336,7 @@ is the line that was run.
      - killed
    * - M20
      - dma
-     - ``az_dma_out.v:187``
+     - ``az_dma_out.v:209``
      - data
      - ``wire [8:0] step_end = {1'b0, addr_low_q} + step_q;``
      - ``wire [8:0] step_end = {1'b0, addr_low_q} - step_q;``
@@ -344,7 +344,7 @@ is the line that was run.
      - killed
    * - M21
      - dma
-     - ``az_dma_out.v:361``
+     - ``az_dma_out.v:383``
      - data
      - ``wire [PTR_W-1:0] data_used = data_wr_q - data_rd_q;``
      - ``wire [PTR_W-1:0] data_used = data_wr_q + data_rd_q;``
@@ -352,7 +352,7 @@ is the line that was run.
      - killed
    * - M22
      - dma
-     - ``az_dma_desc_chan.v:376``
+     - ``az_dma_desc_chan.v:381``
      - data
      - ``assign fetch_beats = {2'b00, fetch_count_q, 1'b0};``
      - ``assign fetch_beats = {2'b00, fetch_count_q, 1'b1};``
@@ -408,7 +408,7 @@ is the line that was run.
      - killed
    * - M31
      - dma
-     - ``az_dma_in.v:445``
+     - ``az_dma_in.v:450``
      - data
      - ``ret_remain_q <= ret_remain_q - {5'd0, beat_count};``
      - ``ret_remain_q <= ret_remain_q + {5'd0, beat_count};``
