@@ -523,6 +523,10 @@ Test                          Checks
 ``lfps_small_build``          codes 2 to 4 send nothing and nothing is decoded with ``GEN2_EN = 0``
 ``lfps_compliance``           code 5 holds one unbroken LFPS for 50 us and for 3 us, which ends
                               with the code and counts as no Polling.LFPS, in both builds
+``lfps_rx_windows*``          Polling.LFPS, SCD, LBPM and Ping.LFPS envelopes at each edge of
+                              the receive windows (550 and 1,450 ns bursts, 5,950 and
+                              14,050 ns repeats) and one step outside where a rejection is
+                              required, at Gen 2, Gen 1 and on the small build
 ``lfps_rx_random_*``          20 LBPMs, six SCD1 and 40 Ping.LFPS or exit bursts with every
                               duration drawn inside the receive limits, on three seeds
 ``lp_exit_partner``           U1, U2 and U3 exit by the partner, which stops after 900 ns of
@@ -565,7 +569,7 @@ Test                          Checks
 
 The tests whose names end in ``_gen1`` repeat a test at the Gen 1 clock.
 The ``link_pm`` tests also check the power management events of every exchange they run.
-All 38 tests pass in the simulator, and every test that answers a
+All 42 tests pass in the simulator, and every test that answers a
 partner's exit checks that the response starts no sooner than 300 ns. ``lfps_ping``, ``lfps_compliance``,
 ``lfps_compliance_small``, ``lp_exit_port``, ``lp_exit_responder`` and the
 ``link_pm_accept``, ``link_pm_request``, ``link_pm_packet_pending`` and

@@ -357,6 +357,30 @@ Test                             Stimulus and check
                                  counts one missed interval when it dropped one. Both packets
                                  of X + 1 must be sent, the last with LPF, and X + 1 must not be
                                  missed. The test runs at Gen 1 and at Gen 2 (``_gen2``)
+``in_park_unread``               EP1 IN gets a 16,384-byte descriptor that its six 512-byte units
+                                 cannot hold, and the host never reads EP1. Three transfers of 200
+                                 to 2,200 bytes on EP2 must each start within 10 us of the doorbell
+                                 and complete whole. The host then reads EP1, which must deliver
+                                 its 16,384 bytes in order with one success completion
+``in_park_abort``                as ``in_park_unread``, with software aborting EP1 while it waits
+                                 unread. EP1 must halt with HALT_CAUSE 4 and its descriptor
+                                 complete with code 3 and a whole number of packets. EP2 must
+                                 keep moving, and after ``CMD.CLEAR_HALT`` the rest of EP1's
+                                 stream, queued from the aborted length, must arrive once
+``in_share_random``              three or four IN endpoints with random packet sizes, bursts,
+                                 partitions and descriptor chains under AXI backpressure, one
+                                 endpoint left unread for 40 to 60 us with a descriptor longer than
+                                 its partition. The others must each get a packet while it is
+                                 unread, and every byte and completion is checked
+``in_share_abort``               as ``in_share_random``, with the unread endpoint aborted or
+                                 disabled at random, its completion checked against the abort
+                                 rules and a new transfer checked after it is enabled again
+``out_disable_read``             94 rounds of a bulk OUT transfer with two descriptors, with
+                                 ``CFG.ENABLE`` cleared 1.2 to 3.5 us after the doorbell in 50 ns
+                                 steps and set again at once or after the halt. No checker may
+                                 fire, the completions follow the abort rules, each aborted
+                                 descriptor must hold whole host packets, and the next transfer
+                                 must arrive exactly
 ================================ ==================================================================
 
 The results on the design of this release are in `Known issues
