@@ -490,6 +490,10 @@ td6_4_lfps_10mhz           host LFPS at 100 ns period, Polling.RxEQ reached     
 td6_4_lfps_50mhz           host LFPS at 20 ns period, Polling.RxEQ reached        TD6.4
 td6_5_burst_*_repeat_*     host tBurst 0.6 or 1.4 us with tRepeat 6 or 14 us,     TD6.5
                            Polling.RxEQ reached
+lfps_delay_*               the TD6.5 corners with ``phy_rx_lfps`` delayed up to   TD6.5, TD7.23
+                           50 ns on either edge (fixed or random), also through
+                           the fallback from SCD1, SCD and LBPM at their limits,
+                           a U1 exit and a warm reset, U0 reached
 td7_1_1_bringup            default training with all counts, U0 held              TD7.1.1
 td7_1_3_fallback           ``GEN1_ONLY`` clear, host sends Polling.LFPS first     TD7.1.3
                            and keeps sending, U0 at Gen 1 held (no LFPS counts)
