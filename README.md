@@ -64,7 +64,8 @@ The following work and are covered by the top-level and unit tests listed in
   PING_RESPONSE per PING; endpoint buffers with SECDED, with single and
   double errors injected at the top level.
 - DMA with descriptor rings that give up their channel while they wait for
-  software, the host or a free IN fill slot, stream context
+  software, the host or a free IN fill slot (a started bulk or interrupt IN
+  descriptor too, at a packet boundary), stream context
   arrays, unaligned buffers, abort and error halts, and an AXI4 master with
   four bursts outstanding each way; APB registers, link power-management
   registers and events, interrupts, and an error log that counts every event
@@ -72,8 +73,9 @@ The following work and are covered by the top-level and unit tests listed in
 
 Loopback (later work) is not built. A stream IN descriptor without EOT must
 hold at least an eighth of the maximum packet size
-([doc/interface.rst](doc/interface.rst), Refused IN streams). Loopback, every
-missed figure and the known weaknesses are listed in
+([doc/interface.rst](doc/interface.rst), Refused IN streams). Loopback, the six
+failing tests of `make test`, every missed figure and the known weaknesses
+are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Builds
