@@ -69,34 +69,38 @@ Missed figures and open measurements
        reaches is not counted (`Coverage <coverage.rst>`_).
    * - Core clock, ideal clocks
      - With ideal clocks the synthesis inside ``make pnr`` on the final RTL
-       misses 575 MHz by 157.9 ps on the large build, from the protocol
-       receiver's header register to its NRDY hold, and by 62.2 ps on the
-       small build, on the AXI write data outputs. Both builds meet the
-       layout estimate (+52 and +61 ps) and the clock after layout. The
-       large build's worst path moves between units from run to run: on the
-       revision before the final one it missed by 37.6 ps in the DMA's IN
-       restart count, which had missed by 149.2 ps before the held release
-       was taken into the count a cycle later (`Timing <timing.rst>`_,
-       Layout). The synthesis that chose that path built the count's adder
-       as a ripple of full adders. Alone, the DMA (``make synth-unit UNIT=dma
-       TOP=az_dma``) misses by 51.9 ps with ideal clocks, from the port
-       ``reg_ep_cmd_ep`` to the held-status writer, and meets the layout
-       estimate by 34.3 ps. The protocol layer alone (``make synth-unit
-       UNIT=prot TOP=az_prot``) misses by 14.5 ps with ideal clocks on the
-       large build and meets by 31.6 ps on the small build, and meets the
-       layout estimate by 34.9 ps and 2.8 ps. Runs on nearly the same RTL have
-       differed by up to about 200 ps on one path.
-   * - Layout margin
-     - ``make pnr`` passes on both builds of the final RTL (`Timing
-       <timing.rst>`_, Layout), but the large build meets setup at the slow
-       corner by only 0.90 ps, against 88.64 ps on the revision before it,
-       whose RTL differs only in the stream logic. The path runs from
-       ``apb_paddr`` through the register block's small address decode to its
-       error flag, and most of its delay is hold buffers on the input. Two layouts earlier in
-       this release missed that corner on APB and AXI inputs, by 1.73 and
-       40.11 ps, before those inputs were taken off wide enables. The
-       ``axi_wdata`` outputs, driven through the W buffer's two-way select,
-       missed by 11.74 ps in the second of them.
+       misses 575 MHz by 9.7 ps on the large build, inside the DMA's IN
+       restart count (``done_hit_q`` to ``restart_q``), and by 168.1 ps on
+       the small build, from the IN channel's take pointer through the
+       descriptor selects into the OUT engine's segment registers. Both
+       builds meet the layout estimate (+41.5 and +44.4 ps), and the small
+       build meets the clock after layout. On the revision before the final
+       one the figures were -157.9 ps (large, the protocol receiver's NRDY
+       hold) and -62.2 ps (small, the AXI write data outputs), so the worst
+       path moves between units from run to run. Alone, the DMA (``make
+       synth-unit UNIT=dma TOP=az_dma``) missed by 51.9 ps with ideal clocks
+       on an earlier revision, and the protocol layer alone (``make
+       synth-unit UNIT=prot TOP=az_prot``) by 14.5 ps on the large build.
+       Runs on nearly the same RTL have differed by up to about 200 ps on one
+       path (`Timing <timing.rst>`_, Layout).
+   * - Large layout, slow-corner setup
+     - ``make pnr-large`` on the final RTL misses setup at the slow corner by
+       21.00 ps on one endpoint, so the large build's routed netlist was
+       neither proved equal nor run at gate level on this RTL. The path runs
+       from ``apb_paddr`` through the register block's small address decode
+       to its error flag, which is loaded in the setup phase so that
+       ``PSLVERR`` leaves a flop in the write's first access cycle. About
+       800 ps of the path are hold buffers, which layout places on every
+       input because the capturing flop's clock arrives about 300 ps after
+       the port's reference while the minimum input delay is 5% of the
+       period. Every other endpoint meets (next worst ``axi_wlast``,
+       +76.96 ps). The layout of the revision before met by 0.90 ps on the
+       same path, and two layouts earlier in this release missed on APB and
+       AXI inputs by 1.73 and 40.11 ps before those inputs were taken off
+       wide enables. Decoding the error from the held address would put the
+       decode on the ``PSLVERR`` output, which has 150.25 ps of slack, or
+       cost writes a wait state. This is the first layout of the final RTL.
+       The small build passes ``make pnr-small`` whole.
    * - Link receive synthesis after the split
      - The split of ``az_link_rx`` into six modules kept every register and
        its logic (an equivalence run of the old and new unit matched every

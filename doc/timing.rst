@@ -237,7 +237,7 @@ simulator with every control output known after reset
 ``make pnr-small`` for one build. Results go to ``build/pnr/<build>``.
 
 The figures below were measured by ``make pnr-large`` and ``make pnr-small``
-on four revisions of this release, on an eight-core machine shared with
+on five revisions of this release, on an eight-core machine shared with
 other jobs, with three or four threads for the large build and two or three
 for the small one. Revision D is the RTL at the start of the last round of
 changes. Revision E adds the APB fields held from the setup phase, the held
@@ -247,7 +247,10 @@ read entry and response registers that load without the valid inputs and the
 abort halt of a stream ring with held completions. Revision G, the final
 RTL, adds the sequence number reset after an abort of an ending stream,
 which is inside the stream logic that the small build leaves out, so the
-small build of revision F stands for G.
+small build of revision F stands for G. Revision H, the final RTL, adds
+the hand-back of a started IN descriptor at a packet boundary and the
+aborted status of a handed-back descriptor, the OUT packet voided by a
+disable, and the widened LFPS receive windows.
 
 ========== ======== ========= ========= ========= ========= ============ ============== ===========
 Build      Cells    WC setup  WC hold   BC setup  BC hold   Router DRC   Equivalence    Gate-level
@@ -260,6 +263,8 @@ small, E   106,128  170.31    58.30     442.52    5.89      0            proved 
 large, F   233,418  88.64     55.63     376.42    8.20      0            proved         U0, 2,084 s
 small, F   106,233  178.62    56.33     422.64    7.93      0            proved         U0, 1,158 s
 large, G   232,815  0.90      52.31     365.01    19.11     0            proved         U0, 1,737 s
+large, H   233,020  -21.00    49.14     373.83    9.82      0            not run        not run
+small, H   108,724  164.10    56.55     424.20    9.42      0            proved         U0, 850 s
 ========== ======== ========= ========= ========= ========= ============ ============== ===========
 
 The cell counts are those of synthesis, and the gate-level times are wall
@@ -277,7 +282,9 @@ enabled many flops carried the buffers of its shortest sink to all of them.
 Revision F keeps those inputs off wide enables. A layout of the APB change
 alone had +222.06 ps on its worst APB input path, from ``apb_paddr`` to the
 error flag that its small decode sets in the setup phase, and on revision G
-that same path is the worst of the design at +0.90 ps. The slow-corner setup slack of the large build is the smallest
+that same path is the worst of the design at +0.90 ps, and on revision H
+it misses by 21.00 ps, the only failing endpoint (next worst ``axi_wlast``,
++76.96 ps). The slow-corner setup slack of the large build is the smallest
 figure in the table and moves by about 100 ps between revisions that do not
 touch its path: revision G, which changed only the stream logic, has
 +0.90 ps against +88.64 ps for revision F.
@@ -286,16 +293,20 @@ The crossing paths bounded by ``syn/pnr/corners.tcl`` have, at the slow
 corner, 408.49 ps of max-delay slack (core to link clock) and 65.86 ps of
 min-delay slack (receive to link clock) on the large build of revision F and
 464.86 and 63.10 ps on the small build, and 1,118.51 and 29.24 ps, and
-1,144.67 and 28.66 ps at the fast corner.
+1,144.67 and 28.66 ps at the fast corner. On revision H they are 389.61 and 62.18 ps (large) and 333.84 and
+66.21 ps (small, phy_tx_clk to core_clk for the minimum), and 1,109.25 and
+28.55 ps, and 1,084.51 and 29.59 ps at the fast corner.
 
 The synthesis runs inside these targets gave, with ideal clocks on the core,
 link and receive clocks, -149.2, -51.9 and +360.7 ps (large, D) and
 +10.0, +156.5 and +794.2 ps (small, D); -69.9, -101.2 and +409.7 ps (large, E)
 and +9.0, +77.3 and +606.6 ps (small, E); -37.6, +93.0 and +500.2 ps (large,
-F) and -62.2, +65.7 and +715.6 ps (small, F); and -157.9, +31.1 and +419.0 ps
-(large, G). The worst core paths were the DMA's IN restart count (large, D
-and F), the protocol receiver's NRDY hold (large, G) and the AXI write data
-outputs (small, F), and that of revision E was not recorded. Every run met the layout estimate of synthesis.
+F) and -62.2, +65.7 and +715.6 ps (small, F); -157.9, +31.1 and +419.0 ps
+(large, G); and -9.7, +12.3 and +416.8 ps (large, H) and -168.1, +80.5 and
++746.8 ps (small, H). The worst core paths were the DMA's IN restart count (large, D,
+F and H), the protocol receiver's NRDY hold (large, G), the AXI write data
+outputs (small, F) and the IN channel's take pointer into the OUT engine's
+segment registers (small, H), and that of revision E was not recorded. Every run met the layout estimate of synthesis.
 
 The RTL holds x constants and indexed reads that it leaves undefined out of
 range (the findings of the reference list them), so the equivalence check lets
