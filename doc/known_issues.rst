@@ -462,6 +462,11 @@ Weaknesses
        checked by their tests' results only. Verilator also keeps a released
        net at its forced value until its driver runs again, and the core
        tests force and release the device's AXI inputs.
+       ``in_share_random_small``, ``in_share_random_large`` and
+       ``in_share_abort_small`` are left out of the Verilator build of the
+       core testbench: with them, Verilator's C++ defines the AXI memory
+       model's struct types twice and does not compile. The cause was not
+       found, and these tests run in the simulator only.
    * - Crossing resets and constraints
      - Each side of a crossing learns of the far domain's reset through a
        synchronizer in its own clock, with a release handshake. The unit

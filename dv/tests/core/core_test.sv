@@ -666,7 +666,10 @@ module tb_test #(
   `include "dv/tests/core/core_repairs.svh"
   `include "dv/tests/core/core_in_park.svh"
   `include "dv/tests/core/core_out_disable.svh"
+  // Left out of the coverage build, whose C++ then redefines the AXI memory's struct types
+`ifndef VERILATOR
   `include "dv/tests/core/core_in_share.svh"
+`endif
 `ifdef AZ_RAM_FAULTS
   `include "dv/tests/tb_test_ecc.svh"
 `endif
@@ -1018,11 +1021,14 @@ module tb_test #(
       in_park_unread(1'b1);
     end else if (name == "out_disable_read") begin
       out_disable_read();
+
+`ifndef VERILATOR
     end else if (name == "in_share_random") begin
       in_share_random();
 
     end else if (name == "in_share_abort") begin
       in_share_random(1'b1);
+`endif
 
     end else if (name == "in_retry_race") begin
       in_retry_race(160);
