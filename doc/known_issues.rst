@@ -43,12 +43,8 @@ Six tests of ``make test`` are listed in ``dv/known_failures.txt``:
   its bound.
 
 All twelve runs of ``make test-errors``, which runs outside CI, passed with
-no wrong reaction on commit 80164c4, whose RTL differs from the final one
-in the register block's APB capture, the held stream releases, the buffer's
-IN enable, the Gen 1 elastic buffer's partial word, the AXI read entry and
-response registers, the abort halt of a stream ring with held completions
-and the sequence number after an abort of an ending stream (`Link error and low-power verification
-<verification_errors.rst>`_).
+no wrong reaction on commit 125b87f, whose RTL is the final one (`Link error
+and low-power verification <verification_errors.rst>`_).
 
 Missed figures and open measurements
 ------------------------------------

@@ -736,6 +736,16 @@ and the run with seed 963 passed on the final RTL (2,069 s on a loaded
 machine). The run with seed 960 passed too (1,153 s), error 1,765 included,
 with the same timing as before.
 
+Runs on the final RTL
+~~~~~~~~~~~~~~~~~~~~~
+
+``make test-errors BUILD=... JOBS=6`` ran whole on commit 125b87f, whose RTL
+is the final one, beside a CI run on the eight-core machine. All twelve runs
+passed with no wrong reaction, in 1,435 s and 2,929 CPU seconds. The table
+below is of the earlier runs on commit b718c89, whose RTL lacked the IN
+hand-back, the OUT packet voided by a disable and the widened LFPS receive
+windows.
+
 Runs on commit b718c89
 ~~~~~~~~~~~~~~~~~~~~~~
 
