@@ -342,14 +342,14 @@ Results
 
 The figures below are taken over the coverage list of this release, that is
 every unit list (``dv/unit/*/tests.list``) and the tests of
-``dv/coverage/top.tests``, by ``make coverage`` on a clean clone of the final
+``dv/coverage/top.tests``, by ``make coverage`` inside a ``.ci/run`` on a clean clone of the final
 tree (eight cores, eight jobs).
 
 =============== ===================== =====================
 Unit            Lines                 Branches
 =============== ===================== =====================
 ``rtl/common``  39 of 39, 100.0%      42 of 42, 100.0%
-``rtl/dma``     436 of 448, 97.3%     613 of 628, 97.6%
+``rtl/dma``     447 of 459, 97.4%     639 of 654, 97.7%
 ``rtl/epbuf``   145 of 145, 100.0%    127 of 128, 99.2%
 ``rtl/include`` 11 of 11, 100.0%      none
 ``rtl/link``    648 of 654, 99.1%     458 of 468, 97.9%
@@ -359,7 +359,7 @@ Unit            Lines                 Branches
 ``rtl/rx``      606 of 647, 93.7%     301 of 306, 98.4%
 ``rtl/top``     23 of 23, 100.0%      4 of 4, 100.0%
 ``rtl/tx``      316 of 316, 100.0%    108 of 108, 100.0%
-**rtl/**        3,536 of 3,623, 97.6% 2,537 of 2,596, 97.7%
+**rtl/**        3,547 of 3,634, 97.6% 2,563 of 2,622, 97.7%
 =============== ===================== =====================
 
 Both targets are met. 112 of the 113 cover points were hit, and the other,
@@ -367,8 +367,9 @@ the Loopback state of ``dv/tb/tb_cover.sv``, is listed in
 ``dv/coverage/known_failures.txt`` because Loopback is not built. Every test
 of the list built and passed but ``rx_descramble_both_kinds``, which fails in
 both simulators and is listed there too, so what it reaches is not counted.
-The run merged 261 runs and took 599 s and 2,977 CPU seconds, of which the
-builds took 1,231 (96 of them in Verilator itself) and the tests 1,744.
+The run merged 267 runs and took 462 s and 2,571 CPU seconds inside a
+``.ci/run``, of which the builds took 1,025 (80 of them in Verilator itself)
+and the tests 1,541.
 
 Exclusions
 ----------

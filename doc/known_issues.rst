@@ -115,10 +115,11 @@ Missed figures and open measurements
        (``make test``, receive unit tests). The LGOOD and LCRD limit is met.
    * - CI CPU time
      - The budget of 8,000 CPU seconds for the whole ``make ci`` is not met.
-       One ``.ci/run`` on a clean clone of the final RTL took 11,046 CPU
-       seconds (1,916 s on eight cores, with a layout beside it), of which
-       ``make test`` took 6,760 and ``make coverage`` 3,266 (see the README).
-       An earlier run of this release on a more loaded machine took 15,179. This release cut
+       One ``.ci/run`` on a clean clone of the final RTL took 8,865 CPU
+       seconds (1,500 s on eight cores, with the error runs beside it), of
+       which ``make test`` took 5,550 and ``make coverage`` 2,571 (see the
+       README). Earlier runs of this release took 11,046 and, on a more
+       loaded machine, 15,179. This release cut
        the self-test list from about 1,450 to 147 CPU seconds (the
        controller's clocks are held low in the self-test), the mutant run
        from 324 to 139 and the coverage builds from about 2,800 to 1,662,

@@ -127,7 +127,7 @@ Each figure names the make target that measured it.
 | Layout of both builds | every net routed, no DRC violation, no negative slack at either corner | small build, final RTL: WC setup +164.10 ps, hold +56.55 ps, BC setup +424.20 ps, hold +9.42 ps, no DRC violation, routed netlist proved equal to its RTL, synthesized netlist trains to U0 at full length from X with every control output known. Large build, final RTL: missed, WC setup -21.00 ps on one endpoint (`apb_paddr` to the register block's error flag), hold +49.14 ps, BC setup +373.83 ps, hold +9.82 ps, no DRC violation; not proved and not run at gate level ([doc/known_issues.rst](doc/known_issues.rst)). The large build of the revision before passed whole with +0.90 ps on the same path ([doc/timing.rst](doc/timing.rst)) | `make pnr` |
 | Core clock at the slow corner | 575 MHz | met after layout on the small build of the final RTL (+164.10 ps), missed by 21.00 ps on the large build; with ideal clocks missed by 9.7 ps (large) and 168.1 ps (small) | `make pnr` |
 | Link clocks at the slow corner | 312.5 MHz | met after layout on both builds; ideal clocks: link clock +12.3 ps (large) and +80.5 ps (small), receive clock +416.8 and +746.8 ps | `make pnr` |
-| Line and branch coverage of `rtl/` | 90% each | 97.6% of lines (3,536 of 3,623) and 97.7% of branches (2,537 of 2,596) over the unit lists and the top-level tests of `dv/coverage/top.tests`, from 261 merged runs; 112 of 113 cover points hit, the other (the Loopback state, not built) listed, and the failing `rx_descramble_both_kinds` listed as a known failure of the run ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 97.6% of lines (3,547 of 3,634) and 97.7% of branches (2,563 of 2,622) over the unit lists and the top-level tests of `dv/coverage/top.tests`, from 267 merged runs; 112 of 113 cover points hit, the other (the Loopback state, not built) listed, and the failing `rx_descramble_both_kinds` listed as a known failure of the run ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Mutants | 30 killed or proved equivalent, at most two waived | 50 rows (30 drawn across the units at first, 4 added for the stream modules and 16 drawn over the files that had none): 49 killed, 1 proved equivalent, none waived | `make mutants` |
 | Formal proofs | every proof passes | 11 of 11 pass, unbounded, 270 s with the proofs side by side on six jobs (799 CPU seconds) | `make formal` |
 | Murphi models | no error | all 15 runs (message and pipeline models at Gen 1 and Gen 2 parameters, and the runs with planted faults) give their expected result, in 5 minutes (measured on an earlier release; the models did not change since) | `make model` |
@@ -135,29 +135,28 @@ Each figure names the make target that measured it.
 ## CI run time
 
 `make ci` runs every check whole and prints the wall and CPU time of each.
-One `.ci/run` on a clean clone of the final RTL (commit `d6a1a89`, before
-the last changes to documents and to the coverage run's list of known
-failures), with an empty `HOME`, on the eight-core machine while a layout ran
-beside it, took 1,916 s and 11,046 CPU seconds (user plus system of every
-process). Every check passed but the coverage run, which counted the listed
-failing test `rx_descramble_both_kinds` as failed because it was not yet in
-the coverage run's list. With that line added, `make coverage` on a clean
-clone passed in 599 s and 2,977 CPU seconds:
+One `.ci/run` on a clean clone of commit `818b377` (the final RTL and
+testbench, before the last changes to documents), with an empty `HOME`, on
+the eight-core machine while the error runs of `make test-errors` went on
+beside it, passed every check in 1,500 s and 8,865 CPU seconds (user plus
+system of every process). Its summary line counts the six listed failing
+tests of `make test` and the listed failing test of the coverage run as
+failed:
 
 | Check | Jobs | Wall | CPU |
 |---|---|---|---|
-| lint | 6 | 19 s | 20 s |
-| elab | 6 | 2 s | 2 s |
-| mutants (50 rows) | 6 | 22 s | 97 s |
-| formal (11 proofs side by side) | 6 | 260 s | 740 s |
-| test-long (beside the four above) | 2 | 90 s | 161 s |
-| test (666 tests) | 8 | 983 s | 6,760 s |
-| coverage (267 runs) | 8 | 628 s | 3,266 s |
+| lint | 6 | 12 s | 12 s |
+| elab | 6 | 1 s | 1 s |
+| mutants (50 rows) | 6 | 19 s | 68 s |
+| formal (11 proofs side by side) | 6 | 192 s | 551 s |
+| test-long (beside the four above) | 2 | 75 s | 112 s |
+| test (704 tests) | 8 | 812 s | 5,550 s |
+| coverage (273 runs) | 8 | 462 s | 2,571 s |
 
 `make test` compiles each testbench configuration once for all of its lists.
 The project's budget of 8,000 CPU seconds for the whole `make ci` is not met,
 and no run pinned to two cores was made. At this CPU time a two-core machine
-needs more than 90 minutes (see [doc/known_issues.rst](doc/known_issues.rst)).
+needs more than 70 minutes (see [doc/known_issues.rst](doc/known_issues.rst)).
 A test costs more CPU time when eight run at once on a loaded machine than
 when it runs alone, so these figures are of a machine at full load.
 
