@@ -32,7 +32,11 @@ module az_dma_out_sva #(
     input logic error_stop,
     input logic head_valid_q,
     input logic head_take,
-    input logic [63:0] head_data_q
+    input logic [63:0] head_data_q,
+    input logic resp_valid,
+    input logic burst_pop,
+    input logic head_burst,
+    input logic [2:0] held_count
 );
 
   default clocking cb @(posedge clk);
@@ -92,6 +96,35 @@ module az_dma_out_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    head_valid_q && !head_take |=> head_valid_q && $stable(head_data_q));
 
+  // Count write responses not yet taken by a burst record
+  int untaken;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) untaken <= 0;
+    else untaken <= untaken + (resp_valid ? 1 : 0) - ((burst_pop && head_burst) ? 1 : 0);
+  end
+
+  // A burst record retires only with a response
+  a_resp_for_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   burst_pop && head_burst |-> untaken > 0 || resp_valid);
+
+  // A burst record at the head takes a waiting response at once
+  a_resp_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !burst_empty && head_burst && (untaken > 0 || resp_valid) |-> burst_pop);
+
+  // The held responses are those no burst record has taken, so a record
+  // without a burst never takes one and no response is dropped
+  a_resp_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_count == untaken);
+
+  a_resp_room :
+  assert property (@(posedge clk) disable iff (!rst_n) untaken <= 4);
+
+  // A response never waits with no burst record queued
+  a_resp_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_empty |-> untaken == 0 && !resp_valid);
+
 endmodule
 
 bind az_dma_out az_dma_out_sva #(
@@ -126,5 +159,9 @@ bind az_dma_out az_dma_out_sva #(
     .error_stop(error_stop),
     .head_valid_q(head_valid_q),
     .head_take(head_take),
-    .head_data_q(head_data_q)
+    .head_data_q(head_data_q),
+    .resp_valid(resp_valid),
+    .burst_pop(burst_pop),
+    .head_burst(head_burst),
+    .held_count(held_count_q)
 );

@@ -585,14 +585,49 @@ module az_dma_out #(
   wire head_ecc = burst_ecc_q[burst_rd_q[2:0]];
   // Count a void packet from its start, leaving out the bursts already counted
   wire head_void = head_burst ? burst_void_q[burst_rd_q[2:0]] : ~head_desc_end;
-  wire burst_pop = ~burst_empty & (head_burst ? resp_valid : 1'b1);
+
+  // Hold write responses for the burst records
+  // A response that arrives while a record without a burst retires waits
+  // here for the next burst record, because the B channel is never stalled.
+  // Four entries cover the four writes that can be outstanding.
+  localparam integer HELD_DEPTH = 4;
+  reg [2:0] held_count_q;
+  reg [1:0] held_wr_q;
+  reg [1:0] held_rd_q;
+  reg [HELD_DEPTH-1:0] held_err_q;
+  wire held_any = (held_count_q != 3'd0);
+  wire resp_present = resp_valid | held_any;
+  wire resp_taken_err = held_any ? held_err_q[held_rd_q] : resp_err;
+
+  wire burst_pop = ~burst_empty & (head_burst ? resp_present : 1'b1);
+  wire resp_take = burst_pop & head_burst;
+  wire held_push = resp_valid & (held_any | ~resp_take);
+  wire held_pop = resp_take & held_any;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count_q <= 3'd0;
+      held_wr_q <= 2'd0;
+      held_rd_q <= 2'd0;
+      held_err_q <= {HELD_DEPTH{1'b0}};
+    end else begin
+      if (held_push && !held_pop) held_count_q <= held_count_q + 3'd1;
+      else if (!held_push && held_pop) held_count_q <= held_count_q - 3'd1;
+      if (held_push) begin
+        held_err_q[held_wr_q] <= resp_err;
+        held_wr_q <= held_wr_q + 2'd1;
+      end
+      if (held_pop) held_rd_q <= held_rd_q + 2'd1;
+    end
+  end
+
   wire [PTR_W-1:0] burst_rd_next = burst_rd_q + {{(PTR_W - 1) {1'b0}}, burst_pop};
 
   always @(posedge clk) begin
     burst_head_q <= (burst_push && burst_wr_q == burst_rd_next) ? burst_record :
         burst_q[burst_rd_next[2:0]];
   end
-  wire head_error = head_burst & resp_err;
+  wire head_error = head_burst & resp_taken_err;
   wire desc_ecc = desc_ecc_q | head_ecc;
 
   reg [3:0] final_code;
