@@ -12,7 +12,9 @@ module az_axi_rd_sva #(
     input logic axi_rvalid,
     input logic axi_rready,
     input logic axi_rlast,
-    input logic [2:0] outstanding
+    input logic [2:0] outstanding,
+    input logic [1:0] order_wr,
+    input logic [1:0] order_rd
 );
 
   default clocking cb @(posedge clk);
@@ -39,6 +41,10 @@ module az_axi_rd_sva #(
   assert property (disable iff (!rst_n) axi_rvalid && axi_rready |-> outstanding != 3'd0)
   else $error("read data taken with no burst open");
 
+  // Every burst ends by its last beat and takes exactly one owner entry
+  a_r_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding[1:0] == order_wr - order_rd);
+
   // Check that nothing moves in reset
   assert property (@(posedge clk) !rst_n |-> !axi_arvalid && !axi_rready)
   else $error("read channel active in reset");
@@ -57,5 +63,7 @@ bind az_axi_rd az_axi_rd_sva #(
     .axi_rvalid(axi_rvalid),
     .axi_rready(axi_rready),
     .axi_rlast(axi_rlast),
-    .outstanding(outstanding_q)
+    .outstanding(outstanding_q),
+    .order_wr(order_wr_q),
+    .order_rd(order_rd_q)
 );

@@ -16,7 +16,10 @@ module az_axi_wr_sva #(
     input logic axi_wready,
     input logic axi_bvalid,
     input logic axi_bready,
-    input logic [2:0] outstanding
+    input logic [2:0] outstanding,
+    input logic [1:0] b_wr,
+    input logic [1:0] b_rd,
+    input logic resp_valid
 );
 
   default clocking cb @(posedge clk);
@@ -74,6 +77,16 @@ module az_axi_wr_sva #(
   assert property (disable iff (!rst_n) outstanding <= 3'd4)
   else $error("more than four writes outstanding");
 
+  // Every response takes exactly one owner entry and passes on once
+  a_b_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding[1:0] == b_wr - b_rd);
+
+  a_b_once :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid && axi_bready |=> resp_valid);
+
+  a_b_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !(axi_bvalid && axi_bready) |=> !resp_valid);
+
   assert property (@(posedge clk) !rst_n |-> !axi_awvalid && !axi_wvalid && !axi_bready)
   else $error("write channels active in reset");
 
@@ -95,5 +108,8 @@ bind az_axi_wr az_axi_wr_sva #(
     .axi_wready(axi_wready),
     .axi_bvalid(axi_bvalid),
     .axi_bready(axi_bready),
-    .outstanding(outstanding_q)
+    .outstanding(outstanding_q),
+    .b_wr(b_wr_q),
+    .b_rd(b_rd_q),
+    .resp_valid(resp_valid)
 );
