@@ -259,6 +259,8 @@ module tb_dma;
   // Hold AWREADY low, count the data beats that carry no strobe and the
   // bursts that start in a watched range
   bit aw_hold = 0;
+  // Hold write responses back, and let one follow another on the next cycle
+  bit b_hold = 0, b_back_to_back = 0;
   int void_beats = 0;
   longint watch_lo = 0, watch_hi = 0;
   int watch_bursts = 0;
@@ -365,9 +367,9 @@ module tb_dma;
         bvalid <= 0;
         axi_writes_open--;
         bursts_written++;
-      end else if (!bvalid && resp_queue.size() > 0 && resp_queue[0].due <= $realtime && chance(
-              100 - busy_pct
-          )) begin
+      end
+      if ((!bvalid || (b_back_to_back && bready)) && !b_hold && resp_queue.size() > 0 &&
+          resp_queue[0].due <= $realtime && chance(100 - busy_pct)) begin
         burst_t head;
         head = resp_queue.pop_front();
         bvalid <= 1;
@@ -2535,6 +2537,103 @@ module tb_dma;
     join
   endtask
 
+  // Write responses returned on consecutive cycles across a zero-length packet
+  bit b_watch = 0;
+  longint b_cycles[$];
+  always @(posedge clk) if (b_watch && bvalid && bready) b_cycles.push_back(cycle);
+
+  // Descriptors of 552 and 69 bytes take packets of 512, 0 and 44 bytes. The
+  // first packet goes out in bursts of 144, 256 and 112 bytes, the last in
+  // one burst of six beats, and the zero-length packet retires between them
+  // with no burst. All four responses return on consecutive cycles.
+  task automatic resp_pairing_case(input int ep, input longint ring, input longint area,
+                                   input bit fail_last, input string what);
+    desc_t first, second;
+    byte packet[$], empty[$], tail[$];
+    int index;
+    int want_beats[4] = '{18, 32, 14, 6};
+    longint start;
+    int saved_busy = busy_pct;
+    $display("tb_dma: %s, OUT %0d", what, ep);
+    setup_ring(1, ep, ring, 3, 512);
+    index = producer[1][ep];
+    busy_pct = 0;
+    b_hold = 1;
+
+    first.addr = area + 64'h70; first.len = 552; first.ioc = 1; first.eot = 0;
+    second.addr = area + 64'h1004; second.len = 69; second.ioc = 1; second.eot = 0;
+    for (int n = -16; n < first.len + 16; n++) mem[mem_index(first.addr+n)] = 8'hA5;
+    for (int n = -16; n < second.len + 16; n++) mem[mem_index(second.addr+n)] = 8'hA5;
+    if (fail_last) begin
+      err_lo = {second.addr[63:3], 3'b000};
+      err_hi = err_lo + 48;
+    end
+    for (int n = 0; n < 512; n++) packet.push_back(8'($urandom));
+    for (int n = 0; n < 44; n++) tail.push_back(8'($urandom));
+    out_queue[ep].push_back(packet);
+    out_queue[ep].push_back(empty);
+    out_queue[ep].push_back(tail);
+    post(1, ep, first);
+    post(1, ep, second);
+
+    // Gather the four responses, then return them back to back
+    start = cycle;
+    while (resp_queue.size() < 4 && cycle - start < 20000) @(posedge clk);
+    if (resp_queue.size() != 4) begin
+      fail($sformatf("%s: %0d of 4 write bursts finished", what, resp_queue.size()));
+    end else begin
+      foreach (want_beats[k])
+        if (resp_queue[k].beats != want_beats[k])
+          fail($sformatf("%s: burst %0d of %0d beats, expected %0d", what, k,
+                         resp_queue[k].beats, want_beats[k]));
+    end
+    while (resp_queue.size() == 4 && resp_queue[3].due > $realtime) @(posedge clk);
+    b_cycles = {};
+    b_watch = 1;
+    b_back_to_back = 1;
+    b_hold = 0;
+
+    start = cycle;
+    while (((consumer(1, ep) - index - 2) & 16'hFFFF) != 0 && cycle - start < 20000) @(posedge clk);
+    repeat (100) @(posedge clk);
+    b_watch = 0;
+    b_back_to_back = 0;
+    busy_pct = saved_busy;
+    err_lo = -1;
+    err_hi = -1;
+
+    if (b_cycles.size() < 4 || b_cycles[3] != b_cycles[2] + 1)
+      fail($sformatf("%s: the third and fourth responses were not on consecutive cycles (%p)", what, b_cycles));
+    if (((consumer(1, ep) - index - 2) & 16'hFFFF) != 0)
+      fail($sformatf("%s: CONSUMER %0d, expected %0d", what, consumer(1, ep), index + 2));
+    check_status(1, ep, index, 2, 512, what);
+    check_status(1, ep, index + 1, fail_last ? 5 : 2, fail_last ? -1 : 44, what);
+    for (int n = -16; n < first.len + 16; n++) begin
+      logic [7:0] want = (n >= 0 && n < 512) ? packet[n] : 8'hA5;
+      if (mem[mem_index(first.addr+n)] !== want) begin
+        fail($sformatf("%s: first buffer byte %0d is %02x, expected %02x", what, n,
+                       mem[mem_index(first.addr+n)], want));
+        break;
+      end
+    end
+    for (int n = -16; n < second.len + 16 && !fail_last; n++) begin
+      logic [7:0] want = (n >= 0 && n < 44) ? tail[n] : 8'hA5;
+      if (mem[mem_index(second.addr+n)] !== want) begin
+        fail($sformatf("%s: second buffer byte %0d is %02x, expected %02x", what, n,
+                       mem[mem_index(second.addr+n)], want));
+        break;
+      end
+    end
+    if (fail_last && halt(1, ep) !== {3'd1, 1'b1})
+      fail($sformatf("%s: halt 0x%x, expected cause 1", what, halt(1, ep)));
+  endtask
+
+  task automatic test_resp_pairing();
+    resp_pairing_case(2, HIGH + 64'h3400, HIGH + 64'h8_0000, 0, "responses around a zero-length packet");
+    resp_pairing_case(3, HIGH + 64'h3500, HIGH + 64'hA_0000, 1,
+                      "responses around a zero-length packet, the last one an error");
+  endtask
+
   // Report the oldest isochronous packet of an endpoint as sent or dropped
   task automatic iso_report(input int ep, input bit missed, input string what);
     longint start = cycle;
@@ -2751,6 +2850,7 @@ module tb_dma;
       "handback_fetch_error": test_handback_fetch_error();
       "load_handback": test_load_handback();
       "zlp_handback": test_zlp_handback();
+      "resp_pairing": test_resp_pairing();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
