@@ -591,11 +591,12 @@ module az_dma_out #(
   // here for the next burst record, because the B channel is never stalled.
   // Four entries cover the four writes that can be outstanding.
   localparam integer HELD_DEPTH = 4;
-  reg [2:0] held_count_q;
-  reg [1:0] held_wr_q;
-  reg [1:0] held_rd_q;
+  localparam integer HELD_PTR_W = 2;
+  reg [HELD_PTR_W:0] held_count_q;
+  reg [HELD_PTR_W-1:0] held_wr_q;
+  reg [HELD_PTR_W-1:0] held_rd_q;
   reg [HELD_DEPTH-1:0] held_err_q;
-  wire held_any = (held_count_q != 3'd0);
+  wire held_any = (held_count_q != {(HELD_PTR_W + 1) {1'b0}});
   wire resp_present = resp_valid | held_any;
   wire resp_taken_err = held_any ? held_err_q[held_rd_q] : resp_err;
 
@@ -606,18 +607,18 @@ module az_dma_out #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_count_q <= 3'd0;
-      held_wr_q <= 2'd0;
-      held_rd_q <= 2'd0;
+      held_count_q <= {(HELD_PTR_W + 1) {1'b0}};
+      held_wr_q <= {HELD_PTR_W{1'b0}};
+      held_rd_q <= {HELD_PTR_W{1'b0}};
       held_err_q <= {HELD_DEPTH{1'b0}};
     end else begin
-      if (held_push && !held_pop) held_count_q <= held_count_q + 3'd1;
-      else if (!held_push && held_pop) held_count_q <= held_count_q - 3'd1;
+      if (held_push && !held_pop) held_count_q <= held_count_q + {{HELD_PTR_W{1'b0}}, 1'b1};
+      else if (!held_push && held_pop) held_count_q <= held_count_q - {{HELD_PTR_W{1'b0}}, 1'b1};
       if (held_push) begin
         held_err_q[held_wr_q] <= resp_err;
-        held_wr_q <= held_wr_q + 2'd1;
+        held_wr_q <= held_wr_q + {{(HELD_PTR_W - 1) {1'b0}}, 1'b1};
       end
-      if (held_pop) held_rd_q <= held_rd_q + 2'd1;
+      if (held_pop) held_rd_q <= held_rd_q + {{(HELD_PTR_W - 1) {1'b0}}, 1'b1};
     end
   end
 
