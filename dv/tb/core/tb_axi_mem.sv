@@ -84,6 +84,7 @@ module tb_axi_mem #(
   bit guard_writes = 1'b0;
   bit count_only = 1'b0;
   bit hold_writes = 1'b0;
+  bit hold_responses = 1'b0;
   range_t error_ranges[$];
   range_t writable[$];
 
@@ -315,7 +316,8 @@ module tb_axi_mem #(
         stalls++;
         present = 1'b1;
       end
-      if (!present && write_responses.size() > 0 && write_responses[0].ready_time <= $realtime &&
+      if (!present && !hold_responses && write_responses.size() > 0 &&
+          write_responses[0].ready_time <= $realtime &&
           chance(
               valid_percent
           )) begin
