@@ -667,6 +667,7 @@ module tb_test #(
   `include "dv/tests/core/core_in_park.svh"
   `include "dv/tests/core/core_out_disable.svh"
   `include "dv/tests/core/core_post_race.svh"
+  `include "dv/tests/core/core_out_resp.svh"
   // Left out of the coverage build, whose C++ then redefines the AXI memory's struct types
 `ifndef VERILATOR
   `include "dv/tests/core/core_in_share.svh"
@@ -781,6 +782,9 @@ module tb_test #(
 
       // DPs of a burst of up to four that meet a full buffer, in at most 15 OUT transfers a round
       "out_post_race": expect_count(ERR_DPP_DISCARDED, 0, 4 * 15 * RACE_ROUNDS);
+
+      // DPs of a burst of up to four that meet a full buffer, in each transfer or closing packet
+      "out_resp_random": expect_count(ERR_DPP_DISCARDED, 0, 4 * (RESP_TRANSFERS + 3));
 
       // DPs of a burst of four that meet a full buffer in every round
       "repair_erdy_behind_nrdy": begin
@@ -1038,6 +1042,12 @@ module tb_test #(
 
     end else if (name == "out_post_race") begin
       post_race(1'b0);
+
+    end else if (name == "out_zlp_resp") begin
+      out_zlp_resp();
+
+    end else if (name == "out_resp_random") begin
+      out_resp_random();
 
 `ifndef VERILATOR
     end else if (name == "in_share_random") begin
