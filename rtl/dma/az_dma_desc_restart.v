@@ -109,8 +109,19 @@ module az_dma_desc_restart #(
   wire [10:0] ack_cfg_max_packet = restart_cfg_all[32*prot_in_ack_ep+CFG_MAXP_LSB+:CFG_MAXP_W];
   wire [10:0] ack_max_packet = (ack_cfg_max_packet == 11'd0 || ack_cfg_max_packet > 11'd1024) ?
       11'd1024 : ack_cfg_max_packet;
-  // Handed-back descriptors that no engine has taken again
-  assign in_parked = skip_park_q & skip_take_q;
+  // Handed-back descriptors that no engine has taken again. The status writer sees the one of
+  // a stream ring only once the ring's held completions are written, so that an abort writes
+  // them first, in ring order.
+  wire [15:0] parked_here = skip_park_q & skip_take_q;
+  reg [3:0] unwritten_q[0:15];
+  reg [15:0] held_unwritten;
+  integer unwritten_ep;
+  always @(*) begin
+    for (unwritten_ep = 0; unwritten_ep < 16; unwritten_ep = unwritten_ep + 1) begin
+      held_unwritten[unwritten_ep] = unwritten_q[unwritten_ep] != 4'd0;
+    end
+  end
+  assign in_parked = parked_here & ~(stream_in & held_unwritten);
   assign in_park_query_len = skip_q[in_park_query_ep];
 
   assign skip_take = skip_take_q[chan_ep] ? skip_q[chan_ep] : 24'd0;
@@ -131,7 +142,9 @@ module az_dma_desc_restart #(
   // Take the hold from a register, off the engine's take. The engine needs three cycles
   // from one take to the next, and the hold follows a take two cycles later.
   assign stream_full_hold = full_hold_q;
-  assign rewind_waiting = ring_rewind & ~forgot_q;
+  // A stream ring with a descriptor handed back still has work, so it does not report itself
+  // idle to the stream contexts
+  assign rewind_waiting = (ring_rewind & ~forgot_q) | (stream_in & parked_here);
 
   wire [3:0] held_at[0:15];
   wire [15:0] oldest_acknowledged;
@@ -181,6 +194,7 @@ module az_dma_desc_restart #(
         skip_q[restart_ep] <= 24'd0;
         held_count_q[restart_ep] <= 4'd0;
         rewind_age_q[restart_ep] <= 3'd0;
+        unwritten_q[restart_ep] <= 4'd0;
       end
       for (held_slot = 0; held_slot < 16 * HELD_DEPTH; held_slot = held_slot + 1) begin
         held_len_q[held_slot] <= 24'd0;
@@ -245,6 +259,18 @@ module az_dma_desc_restart #(
         end
       end
 
+      // Count the held completions of each stream ring whose status is not yet taken for writing,
+      // as the held-status writer does, through an abort too
+      for (restart_ep = 0; restart_ep < 16; restart_ep = restart_ep + 1) begin
+        if (stream_forget[restart_ep]) begin
+          unwritten_q[restart_ep] <= 4'd0;
+        end else begin
+          unwritten_q[restart_ep] <= unwritten_q[restart_ep] +
+              {3'd0, iso_hold && stream_in[restart_ep] && chan_ep == restart_ep[3:0]} -
+              {3'd0, late_take && late_ep_q == restart_ep[3:0] && unwritten_q[restart_ep] != 4'd0};
+        end
+      end
+
       // Keep the lengths of the held completions of each stream ring, oldest first. A
       // rewind forgets them, and an abort writes them as aborted. Only the count is
       // cleared, because the lengths past it are never read, and that keeps the abort
@@ -286,9 +312,11 @@ module az_dma_desc_restart #(
         skip_park_q[chan_ep] <= 1'b1;
       end
 
-      // Forget the place of a handed-back descriptor once its aborted status is taken
+      // Forget the place of a handed-back descriptor once its aborted status is taken, or when
+      // a rewind forgets the ring's held completions. The next load then starts at the
+      // acknowledged offset.
       for (restart_ep = 0; restart_ep < 16; restart_ep = restart_ep + 1) begin
-        if (in_parked_done[restart_ep]) begin
+        if (in_parked_done[restart_ep] || stream_forget[restart_ep]) begin
           skip_take_q[restart_ep] <= 1'b0;
           skip_done_q[restart_ep] <= 1'b0;
           skip_park_q[restart_ep] <= 1'b0;
