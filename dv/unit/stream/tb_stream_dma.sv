@@ -277,6 +277,8 @@ module tb_stream_dma;
     bit write;
   } access_t;
   access_t context_log[$];
+  // Addresses of the descriptor status writes, in the order their data reached memory
+  longint status_log[$];
   longint context_lo = HIGH, context_hi = HIGH + 32'h0001_0000;
 
   always @(posedge clk) begin
@@ -355,6 +357,7 @@ module tb_stream_dma;
             fail($sformatf("context write with strobes %02x", wstrb));
           if (!write_queue[0].err)
             for (int b = 0; b < 8; b++) if (wstrb[b]) mem[base+b] = wdata[8*b+:8];
+          if (wstrb === 8'hF0) status_log.push_back(write_queue[0].addr + 8 * write_beat);
           write_beat++;
           if (write_beat == write_queue[0].beats) begin
             automatic burst_t head = write_queue.pop_front();
@@ -2112,6 +2115,329 @@ module tb_stream_dma;
     end
   endtask
 
+  // ---------------------------------------------------------------------
+  // Hand-back of a started stream IN descriptor to another IN ring
+  // ---------------------------------------------------------------------
+
+  // Hand-backs of the IN channel per endpoint, seen inside the DMA
+  int hand_backs[IN_EPS+1];
+  always @(posedge clk) begin
+    if (u_dma.u_desc.in_park) hand_backs[u_dma.u_desc.g_chan[0].u_chan.ep_q]++;
+  end
+
+  // Wait until an endpoint's slots hold a number of packets and nothing moves for a while
+  task automatic wait_filled(input int ep, input int packets, input string what);
+    for (int n = 0, still = 0; n < 100000 && still < 500; n++) begin
+      @(posedge clk);
+      still = (in_held[ep] == packets) ? still + 1 : 0;
+    end
+    check(in_held[ep] == packets, $sformatf("%s: %0d packets filled, expected %0d", what,
+                                            in_held[ep], packets));
+  endtask
+
+  // Status word address of a descriptor
+  function automatic longint status_addr(input int ep, input int id, input int index);
+    stream_t st = streams[0][ep][id];
+    return st.ring + 16 * ((index & 16'hFFFF) % (1 << st.log2)) + 8;
+  endfunction
+
+  // Check that another IN ring moves a whole transfer while a stream ring waits for the host
+  // inside a descriptor, so the waiting ring must have handed its descriptor back
+  task automatic serve_other(input int ep, input int other, input int id, input string what);
+    int backs = hand_backs[ep];
+    logic [31:0] status;
+    post(0, other, id, 1500, 1);
+    publish(0, other, id);
+    serve_in(other, id, what);
+    check(hand_backs[ep] > backs, $sformatf("%s: IN %0d never handed its descriptor back", what,
+                                             ep));
+  endtask
+
+  // Take the remaining packets of a loaded stream, from its first undelivered one
+  task automatic take_rest(input int ep, input int id, input packet_t expect_q[$], input int descs,
+                           input string what);
+    int unloads = unload_count[0][ep];
+    int got = 0;
+    acks_left[ep] = -1;
+    for (int n = 0; n < 200000 && got < expect_q.size(); n++) begin
+      @(posedge clk);
+      while (in_packets[ep].size() > 0 && got < expect_q.size()) begin
+        packet_t p = in_packets[ep].pop_front();
+        check(p.data == expect_q[got].data && p.eot == expect_q[got].eot, $sformatf(
+              "%s: packet %0d differs (%0d bytes, eot %b, expected %0d bytes)",
+              what, got, p.data.size(), p.eot, expect_q[got].data.size()));
+        got++;
+      end
+    end
+    check(got == expect_q.size(), $sformatf("%s: %0d of %0d packets", what, got, expect_q.size()));
+    repeat (400) @(posedge clk);
+    check(in_packets[ep].size() == 0, $sformatf("%s: packets after the end of the transfer", what));
+    while (in_held[ep] > 0) @(posedge clk);
+    set_load(0, ep, 0, id);
+    streams[0][ep][id].consumer = (streams[0][ep][id].consumer + descs) & 16'hFFFF;
+    wait_unload(0, ep, unloads, what);
+    check_unload(0, ep, id, what);
+    check(context_offset(ep, id) == 0, $sformatf(
+          "%s: context OFFSET %0d after a whole transfer", what, context_offset(ep, id)));
+  endtask
+
+  // A stream whose host stops taking packets inside a descriptor hands it back to endpoint 2,
+  // and the descriptor resumes at its next packet and completes with its whole length
+  task automatic run_in_hand_back();
+    int ep = 1;
+    int other = 2;
+    int first;
+    packet_t expect_q[$];
+    logic [31:0] status;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    setup_endpoint(0, other);
+    for (int id = 1; id <= 32; id++) setup_stream(0, ep, id, 3, $urandom % 65536);
+    for (int id = 1; id <= 32; id++) setup_stream(0, other, id, 3, $urandom % 65536);
+    @(posedge clk);
+
+    $display("tb_stream_dma: IN stream 3 waits inside its first descriptor, endpoint 2 served");
+    first = streams[0][ep][3].consumer;
+    post(0, ep, 3, 3000, 0);
+    post(0, ep, 3, 100, 1);
+    publish(0, ep, 3);
+    void'(expected_in(ep, 3, expect_q));
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, 3);
+    wait_filled(ep, in_slots, "IN stream 3 before the hand-back");
+    serve_other(ep, other, 6, "IN endpoint 2 while stream 3 waits");
+    for (int i = 0; i < 2; i++) begin
+      status = get32(status_addr(ep, 3, first + i) + 4);
+      check(!status[31], $sformatf("IN stream 3 handed back: descriptor %0d status %08x", i,
+                                   status));
+    end
+    check(consumer_reg(0, ep) == first, "IN stream 3 handed back: CONSUMER moved");
+
+    // The host takes the packets, and the stream resumes where it stopped
+    $display("tb_stream_dma: IN stream 3 resumed after the hand-back");
+    take_rest(ep, 3, expect_q, 2, "IN stream 3 after the hand-back");
+    check_status(0, ep, 3, first, 1, 3000, "IN stream 3 first descriptor");
+    check_status(0, ep, 3, (first + 1) & 16'hFFFF, 1, 100, "IN stream 3 second descriptor");
+
+    // A hand-back before the zero-length packet is not made, because that descriptor has EOT
+    // and fences the ring, so only a descriptor without EOT is checked here twice in a row
+    $display("tb_stream_dma: IN stream 4 handed back twice");
+    first = streams[0][ep][4].consumer;
+    post(0, ep, 4, 5000, 0);
+    post(0, ep, 4, 512, 1);
+    publish(0, ep, 4);
+    void'(expected_in(ep, 4, expect_q));
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, 4);
+    wait_filled(ep, in_slots, "IN stream 4 before the first hand-back");
+    serve_other(ep, other, 7, "IN endpoint 2 while stream 4 waits");
+    acks_left[ep] = 3;
+    wait_filled(ep, in_slots, "IN stream 4 before the second hand-back");
+    serve_other(ep, other, 8, "IN endpoint 2 while stream 4 waits again");
+    take_rest(ep, 4, expect_q, 2, "IN stream 4 after two hand-backs");
+    check_status(0, ep, 4, first, 1, 5000, "IN stream 4 first descriptor");
+    check_status(0, ep, 4, (first + 1) & 16'hFFFF, 1, 512, "IN stream 4 second descriptor");
+  endtask
+
+  // Refuse a stream after one acknowledged packet, with or without a hand-back before, and
+  // check the context and the statuses, which must be the same
+  task automatic refuse_handed(input int ep, input int other, input int id, input int other_id,
+                               input string what);
+    int unloads = unload_count[0][ep];
+    int first = streams[0][ep][id].consumer;
+    logic [31:0] status;
+    post(0, ep, id, 3000, 0);
+    post(0, ep, id, 100, 1);
+    publish(0, ep, id);
+    acks_left[ep] = 1;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    wait_filled(ep, in_slots, what);
+    check(in_packets[ep].size() == in_slots + 1, $sformatf("%s: %0d packets before the refusal",
+                                                           what, in_packets[ep].size()));
+    if (other >= 0) serve_other(ep, other, other_id, {what, ", endpoint 2"});
+    check(in_rewind_ok[ep], $sformatf("%s: rewind not allowed", what));
+    @(posedge clk);
+    str_in_rewind[ep] <= 1;
+    repeat (2) @(posedge clk);
+    in_dropped[ep] = 1;
+    in_held[ep] = 0;
+    in_packets[ep].delete();
+    acks_left[ep] = -1;
+    @(posedge clk);
+    str_in_load[ep] <= 0;
+    wait_unload(0, ep, unloads, what);
+    check(get16(context_addr(0, ep, id) + 12) == first && context_offset(ep, id) == MAX_PACKET,
+          $sformatf("%s: context CONSUMER %0d OFFSET %0d, expected %0d and %0d", what,
+                    get16(context_addr(0, ep, id) + 12), context_offset(ep, id), first,
+                    MAX_PACKET));
+    check(consumer_reg(0, ep) == first, $sformatf("%s: CONSUMER register moved", what));
+    for (int i = 0; i < 2; i++) begin
+      status = get32(status_addr(ep, id, first + i) + 4);
+      check(!status[31], $sformatf("%s: descriptor %0d status %08x written", what, i, status));
+    end
+  endtask
+
+  task automatic run_in_hand_back_rewind();
+    int ep = 1;
+    int other = 2;
+    int first;
+    packet_t expect_q[$];
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    setup_endpoint(0, other);
+    for (int id = 1; id <= 32; id++) setup_stream(0, ep, id, 3, $urandom % 65536);
+    for (int id = 1; id <= 32; id++) setup_stream(0, other, id, 3, $urandom % 65536);
+    @(posedge clk);
+
+    $display("tb_stream_dma: IN stream 4 refused with no other ring");
+    refuse_handed(ep, -1, 4, 0, "IN stream 4 refused");
+    $display("tb_stream_dma: IN stream 5 refused after a hand-back");
+    refuse_handed(ep, other, 5, 6, "IN stream 5 refused after a hand-back");
+
+    // The next load starts at the acknowledged offset in a fresh packet, is handed back
+    // there, and resumes on the bytes it placed
+    $display("tb_stream_dma: IN stream 5 loaded at its offset and handed back");
+    first = streams[0][ep][5].consumer;
+    expected_from(ep, 5, MAX_PACKET, expect_q);
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, 5);
+    wait_filled(ep, in_slots, "IN stream 5 at its offset");
+    serve_other(ep, other, 7, "IN endpoint 2 while stream 5 waits at its offset");
+    take_rest(ep, 5, expect_q, 2, "IN stream 5 after its offset and a hand-back");
+    check_status(0, ep, 5, first, 1, 3000, "IN stream 5 first descriptor");
+    check_status(0, ep, 5, (first + 1) & 16'hFFFF, 1, 100, "IN stream 5 second descriptor");
+    resume_in(ep, 4, MAX_PACKET, 2, "IN stream 4 after the refusal");
+  endtask
+
+  // Abort a stream that holds the completion of its first descriptor and waits inside the
+  // second, with or without a hand-back before, and check the statuses and their order
+  task automatic abort_handed(input int ep, input int other, input int id, input int other_id,
+                              input string what);
+    int unloads = unload_count[0][ep];
+    int first = streams[0][ep][id].consumer;
+    longint addr0, addr1;
+    int place0 = -1, place1 = -1;
+    logic [31:0] status;
+    post(0, ep, id, 600, 0);
+    post(0, ep, id, 3000, 0);
+    post(0, ep, id, 100, 1);
+    publish(0, ep, id);
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    wait_filled(ep, in_slots, what);
+    if (other >= 0) serve_other(ep, other, other_id, {what, ", endpoint 2"});
+    status_log.delete();
+    command(0, ep, 5'b00001, id);
+    repeat (2) @(posedge clk);
+    in_dropped[ep] = 1;
+    in_held[ep] = 0;
+    in_packets[ep].delete();
+    acks_left[ep] = -1;
+
+    // Both statuses must be in memory once HALTED shows
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    check(halt_reg(0, ep) == 4'b1001, $sformatf("%s: halt %b, expected cause 4", what,
+                                                halt_reg(0, ep)));
+    check_status(0, ep, id, first, 3, 0, what);
+    check_status(0, ep, id, (first + 1) & 16'hFFFF, 3, 4 * MAX_PACKET - 600, what);
+    status = get32(status_addr(ep, id, first + 2) + 4);
+    check(!status[31], $sformatf("%s: queued descriptor status %08x written", what, status));
+    check(consumer_reg(0, ep) == ((first + 2) & 16'hFFFF), $sformatf(
+          "%s: CONSUMER %0d at the halt, expected %0d", what, consumer_reg(0, ep),
+          (first + 2) & 16'hFFFF));
+    addr0 = status_addr(ep, id, first);
+    addr1 = status_addr(ep, id, first + 1);
+    foreach (status_log[n]) begin
+      if (status_log[n] == addr0 && place0 < 0) place0 = n;
+      if (status_log[n] == addr1 && place1 < 0) place1 = n;
+    end
+    check(place0 >= 0 && place1 > place0, $sformatf(
+          "%s: status writes out of ring order (first at %0d, second at %0d)", what, place0,
+          place1));
+
+    // The stream unloads with CONSUMER past the two
+    set_load(0, ep, 0, id);
+    wait_unload(0, ep, unloads, what);
+    check(get16(context_addr(0, ep, id) + 12) == ((first + 2) & 16'hFFFF) &&
+          context_offset(ep, id) == 0, $sformatf(
+          "%s: context CONSUMER %0d OFFSET %0d, expected %0d and 0", what,
+          get16(context_addr(0, ep, id) + 12), context_offset(ep, id), (first + 2) & 16'hFFFF));
+    streams[0][ep][id].consumer = (first + 2) & 16'hFFFF;
+    command(0, ep, 5'b00010, 0);
+    repeat (10) @(posedge clk);
+    check(halt_reg(0, ep) == 0, $sformatf("%s: halt not cleared", what));
+  endtask
+
+  // Abort a handed-back stream that holds no completion and let it go at once. The stream must
+  // not unload before the aborted status is written, so its context carries the CONSUMER past it.
+  task automatic abort_unload_handed(input int ep, input int other, input int id,
+                                     input int other_id, input string what);
+    int unloads = unload_count[0][ep];
+    int first = streams[0][ep][id].consumer;
+    post(0, ep, id, 3000, 0);
+    post(0, ep, id, 100, 1);
+    publish(0, ep, id);
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    wait_filled(ep, in_slots, what);
+    serve_other(ep, other, other_id, {what, ", endpoint 2"});
+    fork
+      command(0, ep, 5'b00001, id);
+      set_load(0, ep, 0, id);
+    join
+    repeat (2) @(posedge clk);
+    in_dropped[ep] = 1;
+    in_held[ep] = 0;
+    in_packets[ep].delete();
+    acks_left[ep] = -1;
+    wait_unload(0, ep, unloads, what);
+    check_status(0, ep, id, first, 3, in_slots * MAX_PACKET, what);
+    check(get16(context_addr(0, ep, id) + 12) == ((first + 1) & 16'hFFFF) &&
+          context_offset(ep, id) == 0, $sformatf(
+          "%s: context CONSUMER %0d OFFSET %0d, expected %0d and 0", what,
+          get16(context_addr(0, ep, id) + 12), context_offset(ep, id), (first + 1) & 16'hFFFF));
+    check(consumer_reg(0, ep) == ((first + 1) & 16'hFFFF), $sformatf(
+          "%s: CONSUMER register %0d, expected %0d", what, consumer_reg(0, ep),
+          (first + 1) & 16'hFFFF));
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    check(halt_reg(0, ep) == 4'b1001, $sformatf("%s: halt %b, expected cause 4", what,
+                                                halt_reg(0, ep)));
+    streams[0][ep][id].consumer = (first + 1) & 16'hFFFF;
+    command(0, ep, 5'b00010, 0);
+    repeat (10) @(posedge clk);
+    check(halt_reg(0, ep) == 0, $sformatf("%s: halt not cleared", what));
+  endtask
+
+  task automatic run_in_hand_back_abort();
+    int ep = 1;
+    int other = 2;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    setup_endpoint(0, other);
+    for (int id = 1; id <= 32; id++) setup_stream(0, ep, id, 3, $urandom % 65536);
+    for (int id = 1; id <= 32; id++) setup_stream(0, other, id, 3, $urandom % 65536);
+    @(posedge clk);
+
+    $display("tb_stream_dma: IN stream 9 aborted with no other ring");
+    abort_handed(ep, -1, 9, 0, "IN stream 9 aborted");
+    $display("tb_stream_dma: IN stream 10 aborted after a hand-back");
+    abort_handed(ep, other, 10, 11, "IN stream 10 aborted after a hand-back");
+
+    // The queued transfer of the aborted stream moves after the halt is cleared
+    $display("tb_stream_dma: IN stream 10 after the abort");
+    serve_in(ep, 10, "IN stream 10 after the abort");
+
+    $display("tb_stream_dma: IN stream 12 aborted and let go after a hand-back");
+    abort_unload_handed(ep, other, 12, 13, "IN stream 12 aborted and let go");
+    serve_in(ep, 12, "IN stream 12 after the abort");
+  endtask
+
   task automatic run_out();
     int ep = 2;
     int ids[2] = '{3, 30};
@@ -2386,6 +2712,9 @@ module tb_stream_dma;
       "in_rewind_sweep": run_in_rewind_sweep();
       "in_limit_random": run_in_limit_random(80);
       "in_abort_held": run_in_abort_held();
+      "in_hand_back": run_in_hand_back();
+      "in_hand_back_rewind": run_in_hand_back_rewind();
+      "in_hand_back_abort": run_in_hand_back_abort();
       "random": run_random(40);
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
