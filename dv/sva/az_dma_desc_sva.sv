@@ -48,7 +48,13 @@ module az_dma_desc_sva (
     input logic in_done_written,
     input logic [23:0] in_desc_skip,
     input logic [23:0] in_desc_len,
-    input logic [4*16-1:0] held_count_all
+    input logic [4*16-1:0] held_count_all,
+    input logic [15:0] stream_in,
+    input logic [15:0] in_handed,
+    input logic [15:0] in_forget,
+    input logic [15:0] ring_idle,
+    input logic [15:0] halt_shown,
+    input logic [4:0] parked_ring
 );
 
   default clocking cb @(posedge clk);
@@ -144,6 +150,29 @@ module az_dma_desc_sva (
         held_now <= held_before + 5'd1 && (held_now == 5'd0 || held_now + 5'd1 >= held_before))
     else $error("IN %0d stream held count jumped by more than one", ep);
   end
+
+  // Check that a stream ring with a descriptor handed back keeps its work: it is never idle to
+  // the stream contexts, and no engine takes the descriptor while the stream is unloaded
+  for (genvar ep = 0; ep < 16; ep++) begin : g_stream_handed
+    assert property (disable iff (!rst_n) stream_in[ep] && in_handed[ep] |-> !ring_idle[ep])
+    else $error("IN %0d: stream ring with a handed-back descriptor reported idle", ep);
+    assert property (disable iff (!rst_n)
+        in_desc_take && chan_ep_all[3:0] == ep && in_handed[ep] |-> !ring_hold[ep])
+    else $error("IN %0d: handed-back descriptor taken while its stream is unloaded", ep);
+    // Check that a rewind forgets the hand-back, and that a halt shows only after the
+    // handed-back descriptor's status
+    assert property (disable iff (!rst_n) in_forget[ep] |=> !in_handed[ep])
+    else $error("IN %0d: hand-back kept through a rewind", ep);
+    assert property (disable iff (!rst_n) halt_shown[ep] |-> !in_handed[ep])
+    else $error("IN %0d: halt shown before the handed-back descriptor's status", ep);
+  end
+
+  // Check that the aborted status of a handed-back stream descriptor follows every held
+  // completion of its ring
+  assert property (disable iff (!rst_n)
+      parked_take && !parked_ring[4] && stream_in[parked_ring[3:0]] |->
+      held_all[6*parked_ring[3:0]+:6] == 6'd0)
+  else $error("handed-back stream descriptor written before the held completions of its ring");
 
   // Check that CONSUMER never passes the completed index
   assert property (disable iff (!rst_n) wb_resp_valid |-> resp_consumer != resp_dequeue)
@@ -244,5 +273,11 @@ bind az_dma_desc az_dma_desc_sva u_az_dma_desc_sva (
     .in_done_written(in_done_written),
     .in_desc_skip(in_desc_skip),
     .in_desc_len(in_desc_len),
-    .held_count_all(held_count_all)
+    .held_count_all(held_count_all),
+    .stream_in(stream_in),
+    .in_handed(u_restart.parked_here),
+    .in_forget(stream_forget),
+    .ring_idle(ring_idle[15:0]),
+    .halt_shown(u_index.halt_shown_q[15:0]),
+    .parked_ring(parked_ring_q)
 );
