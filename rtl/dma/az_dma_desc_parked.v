@@ -96,6 +96,10 @@ module az_dma_desc_parked #(
   // taken from the hand-back itself
   wire [15:0] in_parking = in_park ? (16'd1 << chan_ep[3:0]) : 16'd0;
 
+  // A handed-back IN descriptor is written once the restart unit shows it, which for a stream
+  // ring waits for the ring's held completions
+  wire [15:0] in_park_ready = in_park_abort_q & in_parked;
+
   // Lowest ring with a parked descriptor to complete, OUT rings first
   reg [3:0] parked_pick;
   reg [3:0] in_pick;
@@ -104,7 +108,7 @@ module az_dma_desc_parked #(
     in_pick = 4'd0;
     for (scan = 15; scan >= 0; scan = scan - 1) begin
       if (park_abort_q[scan]) parked_pick = scan[3:0];
-      if (in_park_abort_q[scan]) in_pick = scan[3:0];
+      if (in_park_ready[scan]) in_pick = scan[3:0];
     end
   end
 
@@ -195,7 +199,7 @@ module az_dma_desc_parked #(
             parked_ring_q  <= {1'b1, parked_pick};
             parked_kind_q  <= 1'b0;
             parked_state_q <= PARKED_SLOT;
-          end else if (in_park_abort_q != 16'd0) begin
+          end else if (in_park_ready != 16'd0) begin
             parked_ring_q  <= {1'b0, in_pick};
             parked_kind_q  <= 1'b0;
             parked_state_q <= PARKED_SLOT;

@@ -109,9 +109,9 @@ module az_dma_desc_restart #(
   wire [10:0] ack_cfg_max_packet = restart_cfg_all[32*prot_in_ack_ep+CFG_MAXP_LSB+:CFG_MAXP_W];
   wire [10:0] ack_max_packet = (ack_cfg_max_packet == 11'd0 || ack_cfg_max_packet > 11'd1024) ?
       11'd1024 : ack_cfg_max_packet;
-  // Handed-back descriptors that no engine has taken again. The status writer sees the one of
-  // a stream ring only once the ring's held completions are written, so that an abort writes
-  // them first, in ring order.
+  // Handed-back descriptors that no engine has taken again. The one of a stream ring is shown
+  // only once the ring's held completions are taken for writing, so that an abort writes them
+  // first, in ring order.
   wire [15:0] parked_here = skip_park_q & skip_take_q;
   reg [3:0] unwritten_q[0:15];
   reg [15:0] held_unwritten;

@@ -569,15 +569,12 @@ module az_dma_in #(
   // A started descriptor can be handed back between two of its packets, or before its
   // zero-length packet with all its bytes moved, while its endpoint has no free fill slot.
   // Isochronous rings keep it, and so does a stream ring for its descriptor with EOT, whose
-  // take fences the ring until the unload. A stream ring also keeps it in the cycle of an
-  // abort, so the aborted status never passes the ring's held completions.
-  wire [15:0] abort_all = {{(15 - IN_EPS) {1'b0}}, abort_ring};
-  wire stream_keeps = cfg_all[32*ep_q+CFG_STREAMS_BIT] & (eot_q | abort_all[ep_q]);
+  // take fences the ring until the unload.
   assign waiting = ((issue_state_q == ISSUE_CALC) | (issue_state_q == ISSUE_ZLP)) &
       (skip_step_q == 2'd0) & ~packet_open_q &
       ~packet_pending_q & (holdoff_q == 2'd0) & ~space_all[ep_q] & info_empty &
       (return_state_q == RETURN_IDLE) & ~stop & ~discard_q & ~align_busy & ~bytes_carry_q &
-      ~iso_q & ~stream_keeps;
+      ~iso_q & ~(eot_q & cfg_all[32*ep_q+CFG_STREAMS_BIT]);
   assign moved = skip_q + desc_bytes_q;
 
   assign boundary = (issue_state_q == ISSUE_IDLE) & info_empty & (return_state_q == RETURN_IDLE) &
