@@ -2313,10 +2313,33 @@ module tb_stream_dma;
     resume_in(ep, 4, MAX_PACKET, 2, "IN stream 4 after the refusal");
   endtask
 
+  // Cycles of the last load of endpoint 2, of the first hand-back of endpoint 1 after it, and
+  // hand-backs of endpoint 1 in the cycle of its abort
+  longint other_load_cycle = -1;
+  longint hand_back_cycle = -1;
+  longint measured_load_cycle = -1;
+  longint ep1_abort_cycle = -1;
+  longint other_load_cycle_seen = -1;
+  int abort_at_hand_back = 0;
+  always @(posedge clk) begin
+    if (str_in_load[2] && other_load_cycle < 0) other_load_cycle = cycle;
+    if (!str_in_load[2]) other_load_cycle = -1;
+    if (u_dma.u_desc.in_park && u_dma.u_desc.g_chan[0].u_chan.ep_q == 4'd1 &&
+        other_load_cycle >= 0 && hand_back_cycle < 0) begin
+      hand_back_cycle = cycle;
+      measured_load_cycle = other_load_cycle;
+    end
+    if (u_dma.u_desc.in_park && u_dma.u_desc.g_chan[0].u_chan.ep_q == 4'd1 &&
+        u_dma.u_desc.abort_ring[1])
+      abort_at_hand_back++;
+    if (cmd_valid && cmd_in && cmd_ep == 4'd1 && cmd_bits[0]) ep1_abort_cycle = cycle;
+  end
+
   // Abort a stream that holds the completion of its first descriptor and waits inside the
-  // second, with or without a hand-back before, and check the statuses and their order
+  // second, with or without a hand-back before, and check the statuses and their order. With
+  // a delay, the abort comes that many cycles after the load of endpoint 2.
   task automatic abort_handed(input int ep, input int other, input int id, input int other_id,
-                              input string what);
+                              input string what, input int delay = -1);
     int unloads = unload_count[0][ep];
     int first = streams[0][ep][id].consumer;
     longint addr0, addr1;
@@ -2330,9 +2353,25 @@ module tb_stream_dma;
     in_packets[ep].delete();
     set_load(0, ep, 1, id);
     wait_filled(ep, in_slots, what);
-    if (other >= 0) serve_other(ep, other, other_id, {what, ", endpoint 2"});
     status_log.delete();
-    command(0, ep, 5'b00001, id);
+    if (delay >= 0) begin
+      post(0, other, other_id, 1500, 1);
+      publish(0, other, other_id);
+      hand_back_cycle = -1;
+      fork
+        serve_in(other, other_id, {what, ", endpoint 2"});
+        begin
+          while (other_load_cycle < 0) @(posedge clk);
+          other_load_cycle_seen = other_load_cycle;
+          while (cycle < other_load_cycle + delay) @(posedge clk);
+          command(0, ep, 5'b00001, id);
+        end
+      join
+    end else begin
+      if (other >= 0) serve_other(ep, other, other_id, {what, ", endpoint 2"});
+      status_log.delete();
+      command(0, ep, 5'b00001, id);
+    end
     repeat (2) @(posedge clk);
     in_dropped[ep] = 1;
     in_held[ep] = 0;
@@ -2432,6 +2471,31 @@ module tb_stream_dma;
     // The queued transfer of the aborted stream moves after the halt is cleared
     $display("tb_stream_dma: IN stream 10 after the abort");
     serve_in(ep, 10, "IN stream 10 after the abort");
+
+    // Sweep the abort across the cycle of the hand-back, measured first with a late abort, on a
+    // memory without back-pressure so that the hand-back comes at the same cycle each time
+    busy_pct = 0;
+    fixed_align = 0;
+    begin
+      longint reach;
+      abort_handed(ep, other, 14, 14, "IN stream 14 aborted after a measured hand-back", 3000);
+      reach = hand_back_cycle - measured_load_cycle;
+      check(hand_back_cycle >= 0, "IN stream 14: no hand-back before the late abort");
+      $display("tb_stream_dma: hand-back %0d cycles after the load of endpoint 2", reach);
+      for (int want = -3; want <= 3 && reach > 0; want++) begin
+        $display("tb_stream_dma: abort aimed at %0d cycles from the hand-back", want);
+        abort_handed(ep, other, 15 + want + 3, 15 + want + 3, $sformatf(
+                     "IN stream %0d aborted %0d cycles from the hand-back", 15 + want + 3, want),
+                     int'(reach) + want - 2);
+        if (hand_back_cycle < 0)
+          $display("tb_stream_dma: abort %0d cycles after the load, no hand-back",
+                   ep1_abort_cycle - other_load_cycle_seen);
+        else
+          $display("tb_stream_dma: abort %0d cycles after the load, hand-back %0d cycles after",
+                   ep1_abort_cycle - other_load_cycle_seen, hand_back_cycle - other_load_cycle_seen);
+      end
+      check(abort_at_hand_back > 0, "no abort met the hand-back cycle");
+    end
 
     $display("tb_stream_dma: IN stream 12 aborted and let go after a hand-back");
     abort_unload_handed(ep, other, 12, 13, "IN stream 12 aborted and let go");
