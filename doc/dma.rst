@@ -134,8 +134,8 @@ its next packet when it is fetched again. Its completion gives the whole
 length. An abort of the ring, any halt of it (a fetch error of the descriptor
 itself included) and, for EP0, a new SETUP complete a parked descriptor with
 the aborted code and the bytes it has moved, as for a descriptor in progress.
-Descriptors of isochronous rings and of stream rings are not parked once
-started.
+Descriptors of isochronous rings are not parked once started, and neither is
+the descriptor with ``EOT`` of a stream ring (see Bulk streams).
 
 Isochronous IN
 --------------
@@ -296,6 +296,20 @@ the oldest held descriptor, its status is written by the held-status writer,
 after the channels' completions. In the cycle after that write the count goes
 down by its length and the descriptor leaves the queue, and the ring releases
 no other descriptor in that cycle.
+
+A started descriptor of a stream IN ring is parked like that of a bulk ring
+when it waits for a fill slot and another IN ring has work, unless it has
+``EOT``, because the take of that descriptor stops the ring until the stream
+is unloaded. The ring stays loaded and does not report itself idle while the
+descriptor is parked, so the stream is not unloaded and competes for the IN
+channel again. Its parked place counts the bytes already placed in the IN
+buffer, while OFFSET counts the bytes that the host has acknowledged. The
+descriptor resumes after the bytes it placed, and its completion gives the
+whole length. A rewind drops a parked descriptor like one in progress: no
+status is written, the place is forgotten with the held completions, and the
+next load starts at OFFSET in a fresh packet. On an abort or a halt, the
+parked descriptor's aborted status, with the bytes it placed, is written after
+every held completion of the ring, so the statuses stay in ring order.
 
 The IN channel counts the descriptors that the IN engine has taken and not
 completed. When these and the held ones of a stream ring reach nine, the ring
