@@ -54,7 +54,8 @@ module az_dma_desc_sva (
     input logic [15:0] in_forget,
     input logic [15:0] ring_idle,
     input logic [15:0] halt_shown,
-    input logic [4:0] parked_ring
+    input logic [4:0] parked_ring,
+    input logic [4*16-1:0] unwritten_all
 );
 
   default clocking cb @(posedge clk);
@@ -165,6 +166,14 @@ module az_dma_desc_sva (
     else $error("IN %0d: hand-back kept through a rewind", ep);
     assert property (disable iff (!rst_n) halt_shown[ep] |-> !in_handed[ep])
     else $error("IN %0d: halt shown before the handed-back descriptor's status", ep);
+  end
+
+  // Check that the restart unit counts the held completions of a stream ring as the
+  // held-status writer does, since the hand-back's status waits for that count
+  for (genvar ep = 0; ep < 16; ep++) begin : g_unwritten
+    assert property (disable iff (!rst_n)
+        stream_in[ep] |-> {2'd0, unwritten_all[4*ep+:4]} == held_all[6*ep+:6])
+    else $error("IN %0d: held completions counted apart from the held-status writer", ep);
   end
 
   // Check that the aborted status of a handed-back stream descriptor follows every held
@@ -279,5 +288,23 @@ bind az_dma_desc az_dma_desc_sva u_az_dma_desc_sva (
     .in_forget(stream_forget),
     .ring_idle(ring_idle[15:0]),
     .halt_shown(u_index.halt_shown_q[15:0]),
-    .parked_ring(parked_ring_q)
+    .parked_ring(parked_ring_q),
+    .unwritten_all({
+      u_restart.unwritten_q[15],
+      u_restart.unwritten_q[14],
+      u_restart.unwritten_q[13],
+      u_restart.unwritten_q[12],
+      u_restart.unwritten_q[11],
+      u_restart.unwritten_q[10],
+      u_restart.unwritten_q[9],
+      u_restart.unwritten_q[8],
+      u_restart.unwritten_q[7],
+      u_restart.unwritten_q[6],
+      u_restart.unwritten_q[5],
+      u_restart.unwritten_q[4],
+      u_restart.unwritten_q[3],
+      u_restart.unwritten_q[2],
+      u_restart.unwritten_q[1],
+      u_restart.unwritten_q[0]
+    })
 );
