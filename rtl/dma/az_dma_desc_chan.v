@@ -117,8 +117,16 @@ module az_dma_desc_chan #(
   reg [PTR_W-1:0] take_q;
   reg [PTR_W-1:0] done_q;
 
+  // Stop a stream IN ring after the take of its descriptor with EOT, until the stream is held
+  // for its unload or rewind. A handed-back descriptor with EOT is let through to be taken again.
+  reg [15:0] fence_q;
+  reg [15:0] fence_resume_q;
+  wire [15:0] fence_block = fence_q & ~fence_resume_q;
+  wire fence_here = fence_block[ep_q];
+
   wire [4:0] ring_id = {SIDE, ep_q};
-  wire [15:0] ring_wants_side = ring_wants[16*CHANNEL+:16];
+  wire [15:0] ring_wants_side = ring_wants[16*CHANNEL+:16] & ~fence_block;
+  wire hold_here = ring_hold[ring_id] | fence_here;
   wire [4:0] log2_size = ring_size_all[32*ring_id+:5];
   wire [15:0] ring_mask = (log2_size >= 5'd16) ? 16'hFFFF : ((16'd1 << log2_size) - 16'd1);
   // Ring bases are 16-byte aligned
@@ -182,7 +190,7 @@ module az_dma_desc_chan #(
     if (free < group) group = free;
   end
 
-  wire fetch_allowed = active_q & settled_q & ~flushing_q & ~abort_q & ~ring_hold[ring_id] &
+  wire fetch_allowed = active_q & settled_q & ~flushing_q & ~abort_q & ~hold_here &
         ~(turn_q & others_want & engine_boundary) &
         (fetch_index_q != producer_all[16*ring_id+:16]) & (free != {PTR_W{1'b0}});
   wire beat_here = fetch_rd_valid & (fetch_rd_tag == SIDE);
@@ -207,7 +215,7 @@ module az_dma_desc_chan #(
   // Release the endpoint when nothing is left in flight
   wire quiet = (fetch_state_q == FETCH_IDLE) & ~inflight;
   wire drained = quiet & ~untaken;
-  wire waiting_head = untaken & ~head_bad & ~ring_ready[ring_id];
+  wire waiting_head = untaken & ~head_bad & ~(ring_ready[ring_id] & ~fence_here);
   wire fetched_all = settled_q & (fetch_index_q == producer_all[16*ring_id+:16]);
   // An IN ring that waits for software leaves the channel even inside a
   // packet, and an OUT ring that waits for the host leaves it to a ring
@@ -231,9 +239,32 @@ module az_dma_desc_chan #(
   wire release_now = active_q & ((engine_boundary & (
         ((flushing_q | abort_q) & quiet) |
         (drained & (fetched_all | (turn_q & others_want))) |
-        (quiet & ring_hold[ring_id] & ~self_complete))) |
+        (quiet & hold_here & ~self_complete))) |
         hand_over |
         ((park_in | park_out | park_full | park_wait) & ~flushing_q & ~abort_q));
+
+  // Fence stream IN rings, and clear the fence once the stream module holds the ring for
+  // another reason than its limit of held completions
+  wire [15:0] stream_held = ring_hold[16*CHANNEL+:16] & ~stream_full;
+  wire fence_set = engine_take & entry_eot[head] & stream_here;
+  integer fence_ep;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_q <= 16'd0;
+      fence_resume_q <= 16'd0;
+    end else begin
+      if (fence_set) fence_q[ep_q] <= 1'b1;
+      if (fence_set) fence_resume_q[ep_q] <= 1'b0;
+      if (release_now && park_wait && fence_q[ep_q]) fence_resume_q[ep_q] <= 1'b1;
+      for (fence_ep = 0; fence_ep < 16; fence_ep = fence_ep + 1) begin
+        if (stream_held[fence_ep]) begin
+          fence_q[fence_ep] <= 1'b0;
+          fence_resume_q[fence_ep] <= 1'b0;
+        end
+        if (abort_ring[16*CHANNEL+fence_ep]) fence_resume_q[fence_ep] <= 1'b0;
+      end
+    end
+  end
 
   // Drop the partly filled packet of an IN ring that stops on an error between
   // descriptors, because the engine reaches no packet boundary by itself
@@ -381,7 +412,7 @@ module az_dma_desc_chan #(
   assign fetch_addr = fetch_addr_q;
   assign fetch_beats = {2'b00, fetch_count_q, 1'b0};
   assign desc_valid = active_q & untaken & ~head_bad & ~flushing_q & ~abort_q &
-        ~halted[ring_id] & ~ring_hold[ring_id] & ~hand_over;
+        ~halted[ring_id] & ~hold_here & ~hand_over;
   assign desc_addr = entry_addr[head];
   assign desc_len = entry_len[head];
   assign desc_eot = entry_eot[head];

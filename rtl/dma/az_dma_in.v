@@ -568,13 +568,12 @@ module az_dma_in #(
 
   // A started descriptor can be handed back between two of its packets, or before its
   // zero-length packet with all its bytes moved, while its endpoint has no free fill slot.
-  // Isochronous rings keep it, and so does a stream ring for its descriptor with EOT, whose
-  // take fences the ring until the unload.
+  // Isochronous rings keep it.
   assign waiting = ((issue_state_q == ISSUE_CALC) | (issue_state_q == ISSUE_ZLP)) &
       (skip_step_q == 2'd0) & ~packet_open_q &
       ~packet_pending_q & (holdoff_q == 2'd0) & ~space_all[ep_q] & info_empty &
       (return_state_q == RETURN_IDLE) & ~stop & ~discard_q & ~align_busy & ~bytes_carry_q &
-      ~iso_q & ~(eot_q & cfg_all[32*ep_q+CFG_STREAMS_BIT]);
+      ~iso_q;
   assign moved = skip_q + desc_bytes_q;
 
   assign boundary = (issue_state_q == ISSUE_IDLE) & info_empty & (return_state_q == RETURN_IDLE) &

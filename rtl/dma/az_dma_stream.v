@@ -77,9 +77,12 @@ module az_dma_stream #(
     input wire [16*(OUT_EPS+1)-1:0] dma_ep_out_consumer,
     input wire [24*(IN_EPS+1)-1:0] dma_in_restart,
     /* verilator lint_on UNUSEDSIGNAL */
+    // The IN channel stops a stream ring after its descriptor with EOT itself
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire in_desc_take,
     input wire [3:0] in_desc_ep,
     input wire in_desc_eot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire out_desc_take,
     input wire [3:0] out_desc_ep,
     input wire out_desc_eot,
@@ -167,7 +170,6 @@ module az_dma_stream #(
   // address bits of each ring are kept
   reg [27:0] base_q[0:RINGS-1];
   reg [3:0] log2_q[0:RINGS-1];
-  reg [RINGS-1:0] fence_q;
   reg [RINGS-1:0] discard_q;
   reg db_seen_q;
   reg [15:0] db_value_q;
@@ -209,8 +211,7 @@ module az_dma_stream #(
     end
   endgenerate
 
-  // Hold a stream ring in the engine unless its stream is ready, and after
-  // the descriptor that ends an IN transfer
+  // Hold a stream ring in the engine unless its stream is ready
   reg [RINGS-1:0] ready_ring;
   always @(*) begin
     for (scan = 0; scan < RINGS; scan = scan + 1) begin
@@ -225,7 +226,7 @@ module az_dma_stream #(
     end
   end
   assign ring_rewind = rewind_ring[15:0];
-  assign ring_hold = stream_ring & ~(ready_ring & ~fence_q & ~discard_q & ~rewind_ring);
+  assign ring_hold = stream_ring & ~(ready_ring & ~discard_q & ~rewind_ring);
 
   // Give a stream ring the geometry of its loaded context
   generate
@@ -545,7 +546,6 @@ module az_dma_stream #(
         base_q[scan]   <= 28'd0;
         log2_q[scan]   <= 4'd0;
       end
-      fence_q <= {RINGS{1'b0}};
       discard_q <= {RINGS{1'b0}};
       db_seen_q <= 1'b0;
       db_value_q <= 16'd0;
@@ -655,17 +655,11 @@ module az_dma_stream #(
         end
       end
 
-      // Stop an IN stream ring after the descriptor that ends its transfer
-      if (in_desc_take && in_desc_eot && stream_ring[{1'b0, in_desc_ep}]) begin
-        fence_q[{1'b0, in_desc_ep}] <= 1'b1;
-      end
-
       // Finish the unload once the consumer index is in memory
       if (wr_done) begin
         // The engines keep the place of a parked descriptor per endpoint, and
         // the next stream must not resume it
         step_q[wr_ring_q] <= RING_EMPTY;
-        fence_q[wr_ring_q] <= 1'b0;
         discard_q[wr_ring_q] <= 1'b0;
         ring_forget[wr_ring_q] <= 1'b1;
         ring_clear_valid <= 1'b1;

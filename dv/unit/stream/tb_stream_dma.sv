@@ -2220,8 +2220,7 @@ module tb_stream_dma;
     check_status(0, ep, 3, first, 1, 3000, "IN stream 3 first descriptor");
     check_status(0, ep, 3, (first + 1) & 16'hFFFF, 1, 100, "IN stream 3 second descriptor");
 
-    // A hand-back before the zero-length packet is not made, because that descriptor has EOT
-    // and fences the ring, so only a descriptor without EOT is checked here twice in a row
+    // A descriptor without EOT handed back twice in a row
     $display("tb_stream_dma: IN stream 4 handed back twice");
     first = streams[0][ep][4].consumer;
     post(0, ep, 4, 5000, 0);
@@ -2239,6 +2238,39 @@ module tb_stream_dma;
     take_rest(ep, 4, expect_q, 2, "IN stream 4 after two hand-backs");
     check_status(0, ep, 4, first, 1, 5000, "IN stream 4 first descriptor");
     check_status(0, ep, 4, (first + 1) & 16'hFFFF, 1, 512, "IN stream 4 second descriptor");
+
+    // A single descriptor with EOT is handed back between its packets, and the next
+    // transfer queued behind it waits for the next load
+    $display("tb_stream_dma: IN stream 5, one descriptor with EOT handed back");
+    first = streams[0][ep][5].consumer;
+    post(0, ep, 5, 16384, 1);
+    post(0, ep, 5, 300, 1);
+    publish(0, ep, 5);
+    void'(expected_in(ep, 5, expect_q));
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, 5);
+    wait_filled(ep, in_slots, "IN stream 5 before the hand-back");
+    serve_other(ep, other, 9, "IN endpoint 2 while stream 5 waits");
+    take_rest(ep, 5, expect_q, 1, "IN stream 5 after the hand-back");
+    check_status(0, ep, 5, first, 1, 16384, "IN stream 5 descriptor with EOT");
+    check(!get32(status_addr(ep, 5, first + 1) + 4) [31],
+          "IN stream 5: the next transfer completed before its load");
+    serve_in(ep, 5, "IN stream 5 next transfer");
+
+    // A descriptor with EOT of whole packets is handed back before its zero-length packet
+    $display("tb_stream_dma: IN stream 6 handed back before its zero-length packet");
+    first = streams[0][ep][6].consumer;
+    post(0, ep, 6, in_slots * MAX_PACKET, 1);
+    publish(0, ep, 6);
+    void'(expected_in(ep, 6, expect_q));
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, 6);
+    wait_filled(ep, in_slots, "IN stream 6 before the hand-back");
+    serve_other(ep, other, 10, "IN endpoint 2 while stream 6 waits");
+    take_rest(ep, 6, expect_q, 1, "IN stream 6 after the hand-back");
+    check_status(0, ep, 6, first, 1, in_slots * MAX_PACKET, "IN stream 6 descriptor with EOT");
   endtask
 
   // Refuse a stream after one acknowledged packet, with or without a hand-back before, and
