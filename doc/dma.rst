@@ -134,8 +134,7 @@ its next packet when it is fetched again. Its completion gives the whole
 length. An abort of the ring, any halt of it (a fetch error of the descriptor
 itself included) and, for EP0, a new SETUP complete a parked descriptor with
 the aborted code and the bytes it has moved, as for a descriptor in progress.
-Descriptors of isochronous rings are not parked once started, and neither is
-the descriptor with ``EOT`` of a stream ring (see Bulk streams).
+Descriptors of isochronous rings are not parked once started.
 
 Isochronous IN
 --------------
@@ -297,12 +296,12 @@ after the channels' completions. In the cycle after that write the count goes
 down by its length and the descriptor leaves the queue, and the ring releases
 no other descriptor in that cycle.
 
-A started descriptor of a stream IN ring is parked like that of a bulk ring
-when it waits for a fill slot and another IN ring has work, unless it has
-``EOT``, because the take of that descriptor stops the ring until the stream
-is unloaded. The ring stays loaded and does not report itself idle while the
-descriptor is parked, so the stream is not unloaded and competes for the IN
-channel again. Its parked place counts the bytes already placed in the IN
+The IN channel takes no descriptor of a stream ring after the one with
+``EOT`` until the stream is unloaded or rewound. A started descriptor of a
+stream IN ring, the one with ``EOT`` included, is parked like that of a bulk
+ring when it waits for a fill slot and another IN ring has work. The ring
+stays loaded and does not report itself idle while the descriptor is parked,
+so the stream is not unloaded and competes for the IN channel again. Its parked place counts the bytes already placed in the IN
 buffer, while OFFSET counts the bytes that the host has acknowledged. The
 descriptor resumes after the bytes it placed, and its completion gives the
 whole length. A rewind drops a parked descriptor like one in progress: no
