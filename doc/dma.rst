@@ -296,19 +296,20 @@ after the channels' completions. In the cycle after that write the count goes
 down by its length and the descriptor leaves the queue, and the ring releases
 no other descriptor in that cycle.
 
-The IN channel takes no descriptor of a stream ring after the one with
-``EOT`` until the stream is unloaded or rewound. A started descriptor of a
-stream IN ring, the one with ``EOT`` included, is parked like that of a bulk
-ring when it waits for a fill slot and another IN ring has work. The ring
-stays loaded and does not report itself idle while the descriptor is parked,
-so the stream is not unloaded and competes for the IN channel again. Its parked place counts the bytes already placed in the IN
-buffer, while OFFSET counts the bytes that the host has acknowledged. The
-descriptor resumes after the bytes it placed, and its completion gives the
-whole length. A rewind drops a parked descriptor like one in progress: no
-status is written, the place is forgotten with the held completions, and the
-next load starts at OFFSET in a fresh packet. On an abort or a halt, the
-parked descriptor's aborted status, with the bytes it placed, is written after
-every held completion of the ring, so the statuses stay in ring order.
+The IN channel takes no descriptor of a stream ring after the one with ``EOT``
+until the stream is unloaded or rewound. A started descriptor of a stream IN
+ring, the one with ``EOT`` included, is parked like that of a bulk ring when
+it waits for a fill slot and another IN ring has work. The ring stays loaded
+and does not report itself idle while the descriptor is parked, so the stream
+is not unloaded and competes for the IN channel again. Its parked place counts
+the bytes already placed in the IN buffer, while OFFSET counts the bytes that
+the host has acknowledged. The descriptor resumes after the bytes it placed,
+and its completion gives the whole length. A rewind drops a parked descriptor
+like one in progress: no status is written, the place is forgotten with the
+held completions, and the next load starts at OFFSET in a fresh packet. On an
+abort or a halt, the parked descriptor's aborted status, with the bytes it
+placed, is written after every held completion of the ring, so the statuses
+stay in ring order.
 
 The IN channel counts the descriptors that the IN engine has taken and not
 completed. When these and the held ones of a stream ring reach nine, the ring
