@@ -2827,6 +2827,7 @@ module tb_stream_dma;
       $display("tb_stream_dma: over %0d loads; unload %0.0f ns at worst", first_packet_ns.size(),
                worst_unload);
     end
+    $display("tb_stream_dma: %0d IN hand-backs", hand_backs.sum());
     $display("tb_stream_dma: %0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "FAIL tb_stream_dma %s", test);
     $display("PASS %s", test);
