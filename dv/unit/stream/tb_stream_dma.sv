@@ -2698,6 +2698,51 @@ module tb_stream_dma;
     check(limit_cycles > 0 && limit_parks > 0, "no ring reached its limit inside a packet");
   endtask
 
+  // Random transfers with long descriptors on two IN stream endpoints of four slots each,
+  // whose host stops now and then, so that started descriptors, those with EOT included, are
+  // handed back from one endpoint to the other
+  task automatic run_in_hand_back_random(input int transfers);
+    int eps[2] = '{1, 2};
+    int running = 2;
+    in_slots = 4;
+    foreach (eps[k]) begin
+      setup_endpoint(0, eps[k]);
+      for (int id = 1; id <= 32; id++) setup_stream(0, eps[k], id, 4, $urandom % 65536);
+    end
+    @(posedge clk);
+    fork
+      // The host stops acknowledging an endpoint now and then, for up to 3,000 cycles
+      while (running > 0) begin
+        int e = eps[$urandom % 2];
+        acks_left[e] = 0;
+        repeat (200 + $urandom % 2800) @(posedge clk);
+        acks_left[e] = -1;
+        repeat (200 + $urandom % 1000) @(posedge clk);
+      end
+      foreach (eps[k]) begin
+        automatic int ep = eps[k];
+        fork
+          for (int t = 0; t < transfers; t++) begin
+            int id = 1 + $urandom % 32;
+            int descs = 1 + $urandom % 4;
+            string what = $sformatf("IN %0d transfer %0d on stream %0d, %0d descriptors", ep, t,
+                                    id, descs);
+            for (int d = 0; d < descs; d++)
+              post(0, ep, id, (d == descs - 1 && chance(30)) ? MAX_PACKET * (1 + $urandom % 8) :
+                   MAX_PACKET / 8 + $urandom % 5000, d == descs - 1);
+            publish(0, ep, id);
+            serve_in(ep, id, what);
+            if (t == transfers - 1) running--;
+          end
+        join_none
+      end
+      wait (running == 0);
+    join
+    $display("tb_stream_dma: %0d IN transfers on each of two endpoints, %0d hand-backs",
+             transfers, hand_backs.sum());
+    check(hand_backs[1] > 0 && hand_backs[2] > 0, "an endpoint never handed a descriptor back");
+  endtask
+
   // Random transfers on several streams of an IN and an OUT endpoint at once,
   // so that context reads and write-backs of the two meet on the shared ports
   task automatic run_random(input int transfers);
@@ -2811,6 +2856,7 @@ module tb_stream_dma;
       "in_hand_back": run_in_hand_back();
       "in_hand_back_rewind": run_in_hand_back_rewind();
       "in_hand_back_abort": run_in_hand_back_abort();
+      "in_hand_back_random": run_in_hand_back_random(30);
       "random": run_random(40);
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
