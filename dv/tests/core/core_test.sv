@@ -668,6 +668,7 @@ module tb_test #(
   `include "dv/tests/core/core_out_disable.svh"
   `include "dv/tests/core/core_post_race.svh"
   `include "dv/tests/core/core_out_resp.svh"
+  `include "dv/tests/core/core_stream_handback.svh"
   // Left out of the coverage build, whose C++ then redefines the AXI memory's struct types
 `ifndef VERILATOR
   `include "dv/tests/core/core_in_share.svh"
@@ -1048,6 +1049,8 @@ module tb_test #(
 
     end else if (name == "out_resp_random") begin
       out_resp_random();
+    end else if (name == "stream_in_handback") begin
+      stream_in_handback();
 
 `ifndef VERILATOR
     end else if (name == "in_share_random") begin
