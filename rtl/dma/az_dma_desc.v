@@ -474,6 +474,22 @@ module az_dma_desc #(
     end
   endgenerate
 
+  // Drop the kept place of an OUT ring that halts. The descriptor completes as aborted with the
+  // bytes written, except on the fetch error of the parked descriptor itself, which leaves
+  // CONSUMER on it with no status write.
+  wire [15:0] out_parked_all = {{(15 - OUT_EPS) {1'b0}}, out_parked};
+  wire [15:0] out_halt_parked = halted_q[31:16] & out_parked_all;
+  reg [15:0] out_fetch_failed_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_fetch_failed_q <= 16'd0;
+    end else begin
+      out_fetch_failed_q <= (out_fetch_failed_q & out_parked_all) |
+          (chan_fetch_error[1] ? (16'd1 << chan_ep[1]) : 16'd0);
+    end
+  end
+  wire [15:0] out_halt_abort = out_halt_parked & ~out_fetch_failed_q;
+
   // ---------------------------------------------------------------------
   // Engine ports
   // ---------------------------------------------------------------------
@@ -496,7 +512,7 @@ module az_dma_desc #(
   assign out_desc_eot = chan_desc_eot[1];
   assign out_abort = chan_abort[1];
   assign out_release = chan_release[1];
-  assign out_abort_ring = abort_ring[16+OUT_EPS:16];
+  assign out_abort_ring = abort_ring[16+OUT_EPS:16] | out_halt_parked[OUT_EPS:0];
   assign out_done_ready = chan_inflight[1] & chan_done_take[1];
 
   assign fetch_req_valid = |chan_fetch_valid;
@@ -534,7 +550,7 @@ module az_dma_desc #(
       .dequeue_all(dequeue_all),
       .reg_doorbell_value(reg_doorbell_value),
       .ep0_present({ring_present[16], ring_present[0]}),
-      .out_abort_ring(abort_ring[31:16]),
+      .out_abort_ring(abort_ring[31:16] | out_halt_abort),
       .ring_close(ring_close),
       .reg_doorbell_valid(reg_doorbell_valid),
       .doorbell_ring(doorbell_ring),
@@ -682,7 +698,8 @@ module az_dma_desc #(
       .abort_request(abort_request),
       .clear_halt_ring(clear_halt_ring),
       .ring_retiring(ring_retiring),
-      .park_abort({park_abort_q, in_park_abort_q}),
+      // Hold the halt back from the cycle it starts, a cycle before the parked flags show it
+      .park_abort({park_abort_q | out_halt_parked, in_park_abort_q | (in_parked & halted_q[15:0])}),
       .reg_doorbell_valid(reg_doorbell_valid),
       .doorbell_ring(doorbell_ring),
       .doorbell_index(reg_doorbell_value[15:0]),
