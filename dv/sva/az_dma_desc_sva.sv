@@ -48,7 +48,12 @@ module az_dma_desc_sva (
     input logic in_done_written,
     input logic [23:0] in_desc_skip,
     input logic [23:0] in_desc_len,
-    input logic [4*16-1:0] held_count_all
+    input logic [4*16-1:0] held_count_all,
+    input logic [31:0] halt_shown,
+    input logic [15:0] in_parked,
+    input logic [15:0] out_parked,
+    input logic [16*32-1:0] dequeue_all,
+    input logic [16*32-1:0] consumer_all
 );
 
   default clocking cb @(posedge clk);
@@ -143,6 +148,27 @@ module az_dma_desc_sva (
     assert property (disable iff (!rst_n)
         held_now <= held_before + 5'd1 && (held_now == 5'd0 || held_now + 5'd1 >= held_before))
     else $error("IN %0d stream held count jumped by more than one", ep);
+  end
+
+  // Check that a ring shows its halt only with every status in memory and with no place kept
+  // that a later descriptor could resume
+  for (genvar ring = 0; ring < 32; ring++) begin : g_halt_shown
+    wire chan_on_ring = chan_active[ring/16] && chan_ep_all[4*(ring/16)+:4] == ring % 16;
+    wire parked_here = (ring < 16) ? in_parked[ring%16] || in_park_abort[ring%16] :
+        park_abort[ring%16];
+    assert property (disable iff (!rst_n)
+        halt_shown[ring] |-> !chan_on_ring && !parked_here && !retiring[ring] &&
+            dequeue_all[16*ring+:16] == consumer_all[16*ring+:16])
+    else $error("ring %0d shows its halt with a status still to write", ring);
+    if (ring >= 16) begin : g_out
+      assert property (disable iff (!rst_n) halt_shown[ring] |-> !out_parked[ring%16])
+      else $error("OUT %0d keeps a parked place after its halt", ring % 16);
+    end
+  end
+  for (genvar ep = 0; ep < 16; ep++) begin : g_out_halt_drop
+    assert property (disable iff (!rst_n)
+        halted[16+ep] && out_parked[ep] |=> !out_parked[ep])
+    else $error("OUT %0d kept its parked place a cycle into a halt", ep);
   end
 
   // Check that CONSUMER never passes the completed index
@@ -244,5 +270,43 @@ bind az_dma_desc az_dma_desc_sva u_az_dma_desc_sva (
     .in_done_written(in_done_written),
     .in_desc_skip(in_desc_skip),
     .in_desc_len(in_desc_len),
-    .held_count_all(held_count_all)
+    .held_count_all(held_count_all),
+    .halt_shown(u_index.halt_shown_q),
+    .in_parked(in_parked),
+    .out_parked(out_parked_all),
+    .dequeue_all(dequeue_all),
+    .consumer_all({
+      u_index.consumer_q[31],
+      u_index.consumer_q[30],
+      u_index.consumer_q[29],
+      u_index.consumer_q[28],
+      u_index.consumer_q[27],
+      u_index.consumer_q[26],
+      u_index.consumer_q[25],
+      u_index.consumer_q[24],
+      u_index.consumer_q[23],
+      u_index.consumer_q[22],
+      u_index.consumer_q[21],
+      u_index.consumer_q[20],
+      u_index.consumer_q[19],
+      u_index.consumer_q[18],
+      u_index.consumer_q[17],
+      u_index.consumer_q[16],
+      u_index.consumer_q[15],
+      u_index.consumer_q[14],
+      u_index.consumer_q[13],
+      u_index.consumer_q[12],
+      u_index.consumer_q[11],
+      u_index.consumer_q[10],
+      u_index.consumer_q[9],
+      u_index.consumer_q[8],
+      u_index.consumer_q[7],
+      u_index.consumer_q[6],
+      u_index.consumer_q[5],
+      u_index.consumer_q[4],
+      u_index.consumer_q[3],
+      u_index.consumer_q[2],
+      u_index.consumer_q[1],
+      u_index.consumer_q[0]
+    })
 );
