@@ -263,6 +263,10 @@ module tb_dma;
   longint watch_lo = 0, watch_hi = 0;
   int watch_bursts = 0;
   burst_t resp_queue[$];
+  // Delay the response to writes that start in a range, and fail them with slow_err
+  longint slow_lo = -1, slow_hi = -1;
+  real slow_ns = 0.0;
+  bit slow_err = 0;
   int read_beat = 0;
   int write_beat = 0;
 
@@ -331,6 +335,10 @@ module tb_dma;
         burst.beats = awlen + 1;
         burst.due   = 0;
         burst.err   = in_error_range(awaddr, burst.beats * 8);
+        if (awaddr >= slow_lo && awaddr < slow_hi) begin
+          burst.due = slow_ns;
+          burst.err = burst.err | slow_err;
+        end
         write_queue.push_back(burst);
         if (awaddr >= watch_lo && awaddr < watch_hi) watch_bursts++;
         axi_writes_open++;
@@ -353,7 +361,7 @@ module tb_dma;
           if (write_beat == write_queue[0].beats) begin
             burst_t head;
             head = write_queue.pop_front();
-            head.due = $realtime + LATENCY_NS;
+            head.due = $realtime + LATENCY_NS + head.due;
             resp_queue.push_back(head);
             write_beat = 0;
           end
@@ -2685,6 +2693,211 @@ module tb_dma;
     check_status(0, 3, base, 1, 48, "after the abort");
   endtask
 
+  // A late status write error of IN 1 while its next descriptor is handed back. HALTED shows
+  // only once the handed-back descriptor has its aborted status, and the ring is reused from
+  // CONSUMER at once.
+  task automatic test_halt_handback();
+    desc_t d0, d1, other, after;
+    byte d0_data[$], d1_data[$], other_data[$], after_data[$];
+    desc_t descs[$];
+    byte streams[$][$];
+    packet_t expected[$];
+    longint area = HIGH + 64'h1_0000;
+    int index_1 = producer[0][1];
+    int packets_1 = in_packets[1].size();
+    int packets_2 = in_packets[2].size();
+    int at_halt;
+    longint start;
+    $display("tb_dma: late status write error of IN 1 while its next descriptor is handed back");
+    host_reads_in = 0;
+    // The status word is written in the upper half of the descriptor's second beat
+    slow_lo = desc_address(0, 1, index_1) + 8;
+    slow_hi = slow_lo + 8;
+    slow_ns = 20000.0;
+    slow_err = 1;
+    d0.addr = area + 3; d0.len = 1500; d0.eot = 0; d0.ioc = 1;
+    d1.addr = area + 64'h1005; d1.len = 16384; d1.eot = 1; d1.ioc = 1;
+    random_buffer(d0.addr, d0.len, d0_data);
+    random_buffer(d1.addr, d1.len, d1_data);
+    post(0, 1, d0);
+    post(0, 1, d1);
+    start = cycle;
+    while (in_packets[1].size() != packets_1 + in_slots || in_free[1] != 0) begin
+      @(posedge clk);
+      if (cycle - start > 50000) begin
+        fail("halt at hand-back: IN 1 never filled its slots");
+        break;
+      end
+    end
+    repeat (200) @(posedge clk);
+
+    // IN 2 takes the channel from the started descriptor of IN 1
+    other.addr = area + 64'h8005; other.len = 777; other.eot = 1; other.ioc = 0;
+    random_buffer(other.addr, other.len, other_data);
+    post(0, 2, other);
+    start = cycle;
+    while (in_packets[2].size() != packets_2 + 2 && cycle - start < 5000) @(posedge clk);
+    if (in_packets[2].size() != packets_2 + 2)
+      fail("halt at hand-back: IN 2 was not served beside IN 1");
+    if (halt(0, 1) !== 4'b0000) fail("halt at hand-back: IN 1 halted before the error");
+
+    // Act on HALTED in the cycle it reads 1, as software may
+    start = cycle;
+    while (halt(0, 1)[0] !== 1'b1 && cycle - start < 40000) @(posedge clk);
+    at_halt = consumer(0, 1);
+    $display("tb_dma: halt at hand-back: HALTED with CONSUMER %0d", at_halt);
+    if (halt(0, 1) !== 4'b0011)
+      fail($sformatf("halt at hand-back: halt 0x%x, expected cause 1", halt(0, 1)));
+    if (at_halt != index_1 + 2)
+      fail($sformatf("halt at hand-back: CONSUMER %0d at HALTED, expected %0d", at_halt,
+                     index_1 + 2));
+    if (status_of(0, 1, index_1) !== 32'd0)
+      fail($sformatf("halt at hand-back: status 0x%08x written with an error response",
+                     status_of(0, 1, index_1)));
+    check_status(0, 1, index_1 + 1, 3, 1024 * in_slots - d0.len, "halt at hand-back");
+    slow_lo = -1;
+    slow_hi = -1;
+    slow_err = 0;
+
+    // Queue a new descriptor at CONSUMER, clear the halt and ring
+    after.addr = area + 64'h9001; after.len = 3000; after.eot = 1; after.ioc = 0;
+    random_buffer(after.addr, after.len, after_data);
+    producer[0][1] = at_halt;
+    post(0, 1, after, 0);
+    command(0, 1, 5'b00010);
+    doorbell(0, 1, producer[0][1]);
+    host_reads_in = 1;
+    packets_1 = in_packets[1].size();
+    wait_consumer(0, 1, at_halt + 1, "halt at hand-back, reuse");
+    repeat (300) @(posedge clk);
+    if (halt(0, 1) !== 4'b0000)
+      fail($sformatf("halt at hand-back: halt 0x%x after CLEAR_HALT", halt(0, 1)));
+    if (consumer(0, 1) != ((at_halt + 1) & 16'hFFFF))
+      fail($sformatf("halt at hand-back: CONSUMER %0d after reuse, expected %0d", consumer(0, 1),
+                     at_halt + 1));
+    check_status(0, 1, at_halt, 1, after.len, "halt at hand-back, reuse");
+    descs = '{after};
+    streams = '{after_data};
+    expect_in_packets(descs, streams, 1024, expected);
+    compare_in(1, packets_1, expected, "halt at hand-back, reuse");
+  endtask
+
+  // Park OUT 1 with two 1,024-byte packets written into d0, served beside OUT 3
+  task automatic park_out1(input desc_t d0, input string what);
+    byte packet[$];
+    int index_1 = producer[1][1];
+    for (int n = 0; n < d0.len; n++) mem[mem_index(d0.addr+n)] = 8'hA5;
+    for (int p = 0; p < 2; p++) begin
+      packet = {};
+      for (int n = 0; n < 1024; n++) packet.push_back(8'($urandom));
+      out_queue[1].push_back(packet);
+    end
+    post(1, 1, d0);
+    while (out_queue[1].size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    run_out(3, 4, 2, HIGH + 64'hD_0000, what);
+    if (consumer(1, 1) != index_1) fail($sformatf("%s: OUT 1 completed early", what));
+  endtask
+
+  // Reuse OUT 1 from CONSUMER with a 4,096-byte descriptor. The held packet of 700 bytes must
+  // land at the start of the new buffer.
+  task automatic reuse_out1(input longint addr, input byte packet[$], input string what);
+    desc_t next;
+    int at = consumer(1, 1);
+    next.addr = addr; next.len = 4096; next.ioc = 0; next.eot = 0;
+    for (int n = 0; n < next.len; n++) mem[mem_index(next.addr+n)] = 8'h5A;
+    producer[1][1] = at;
+    post(1, 1, next, 0);
+    command(1, 1, 5'b00010);
+    doorbell(1, 1, producer[1][1]);
+    wait_consumer(1, 1, at + 1, what);
+    repeat (100) @(posedge clk);
+    if (halt(1, 1) !== 4'b0000) fail($sformatf("%s: halt 0x%x after CLEAR_HALT", what, halt(1, 1)));
+    check_status(1, 1, at, 2, packet.size(), what);
+    foreach (packet[n])
+    if (mem[mem_index(next.addr+n)] !== packet[n]) begin
+      fail($sformatf("%s: byte %0d is %02x, expected %02x", what, n, mem[mem_index(next.addr+n)],
+                     packet[n]));
+      break;
+    end
+    if (mem[mem_index(next.addr+packet.size())] !== 8'h5A)
+      fail($sformatf("%s: new buffer written past the packet", what));
+  endtask
+
+  // A fetch error of a parked OUT descriptor halts its ring with no status write and drops the
+  // kept place, so a new descriptor in the same slot starts at its own first byte
+  task automatic test_out_park_fetch_error();
+    desc_t d0;
+    byte packet[$];
+    longint area = HIGH + 64'h8_0000;
+    int index_1 = producer[1][1];
+    longint start;
+    string what = "fetch error of a parked OUT descriptor";
+    $display("tb_dma: %s", what);
+    d0.addr = area + 3; d0.len = 8192; d0.ioc = 1; d0.eot = 0;
+    park_out1(d0, what);
+
+    // Fail the fetch of d0 when OUT 1 gets a packet again
+    err_lo = desc_address(1, 1, index_1);
+    err_hi = err_lo + 8;
+    for (int n = 0; n < 700; n++) packet.push_back(8'($urandom));
+    out_queue[1].push_back(packet);
+    start = cycle;
+    while (halt(1, 1)[0] !== 1'b1 && cycle - start < 20000) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    err_lo = -1;
+    err_hi = -1;
+    if (halt(1, 1) !== 4'b0011) fail($sformatf("%s: halt 0x%x, expected cause 1", what, halt(1, 1)));
+    if (consumer(1, 1) != index_1)
+      fail($sformatf("%s: CONSUMER %0d, expected %0d", what, consumer(1, 1), index_1));
+    if (status_of(1, 1, index_1) !== 32'd0)
+      fail($sformatf("%s: status 0x%08x written", what, status_of(1, 1, index_1)));
+    if (out_queue[1].size() != 1) fail($sformatf("%s: the held packet left the buffer", what));
+
+    reuse_out1(area + 64'h4001, packet, {what, ", reuse"});
+    for (int n = 2048; n < 2048 + 700; n++)
+    if (mem[mem_index(d0.addr+n)] !== 8'hA5) begin
+      fail($sformatf("%s: old buffer written at offset %0d", what, n));
+      break;
+    end
+  endtask
+
+  // A halt of OUT 1 from another cause while it is parked, forced at the descriptor unit's
+  // context error input because the unit testbench has no stream protocol. The parked
+  // descriptor completes as aborted with the bytes written, and its place is dropped.
+  task automatic test_out_park_halt();
+    desc_t d0;
+    byte packet[$];
+    longint area = HIGH + 64'h8_0000;
+    int index_1 = producer[1][1];
+    int pulses;
+    string what = "halt of a parked OUT ring";
+    $display("tb_dma: %s", what);
+    d0.addr = area + 3; d0.len = 8192; d0.ioc = 1; d0.eot = 0;
+    park_out1(d0, what);
+    pulses = done_pulses[1][1];
+    @(negedge clk);
+    force u_dma.u_desc.ring_error = 32'h0002_0000;
+    @(negedge clk);
+    release u_dma.u_desc.ring_error;
+    wait_halt_settled(1, 1, what);
+    if (halt(1, 1) !== 4'b0011) fail($sformatf("%s: halt 0x%x, expected cause 1", what, halt(1, 1)));
+    if (consumer(1, 1) != ((index_1 + 1) & 16'hFFFF))
+      fail($sformatf("%s: CONSUMER %0d, expected %0d", what, consumer(1, 1), index_1 + 1));
+    check_status(1, 1, index_1, 3, 2048, what);
+    if (done_pulses[1][1] != pulses + 1) fail($sformatf("%s: no interrupt for its IOC", what));
+
+    for (int n = 0; n < 700; n++) packet.push_back(8'($urandom));
+    out_queue[1].push_back(packet);
+    repeat (500) @(posedge clk);
+    reuse_out1(area + 64'h4001, packet, {what, ", reuse"});
+    for (int n = 2048; n < 2048 + 700; n++)
+    if (mem[mem_index(d0.addr+n)] !== 8'hA5) begin
+      fail($sformatf("%s: old buffer written at offset %0d", what, n));
+      break;
+    end
+  endtask
+
   string test_name;
 
   initial begin
@@ -2751,6 +2964,9 @@ module tb_dma;
       "handback_fetch_error": test_handback_fetch_error();
       "load_handback": test_load_handback();
       "zlp_handback": test_zlp_handback();
+      "halt_handback": test_halt_handback();
+      "out_park_fetch_error": test_out_park_fetch_error();
+      "out_park_halt": test_out_park_halt();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
