@@ -64,17 +64,16 @@ An OUT ring whose descriptor in progress waits for the host's next packet
 gives up the OUT channel when another OUT ring has a packet to move. The DMA
 keeps the descriptor's place (the next byte address, the bytes left and the
 bytes already written), fetches the descriptor again when the ring next gets
-the channel, and continues it from that place. Every halt of the ring drops the
-kept place. An abort or any other halt of a ring whose descriptor is parked
-this way completes that descriptor like one in progress: its status gets the
-aborted code and the bytes already written, ``CONSUMER`` moves past it and its
-``IOC`` is honoured. An error response to the fetch of the parked descriptor
-itself is the exception. It halts the ring with ``HALT_CAUSE`` 1 without a
-status write, ``CONSUMER`` stays on the descriptor, and the bytes already
-written to its buffer are not reported. ``STATUS.HALTED`` waits for the
-status write, and a ``CMD.CLEAR_HALT`` written before then is ignored. After
-the halt is cleared the ring continues with the descriptor at ``CONSUMER``,
-which starts at its first byte.
+the channel, and continues it from that place. Every halt of the ring, an
+abort included, drops the kept place and completes the parked descriptor like
+one in progress: its status gets the aborted code and the bytes already
+written, ``CONSUMER`` moves past it and its ``IOC`` is honoured. The exception
+is an error response to the fetch of the parked descriptor itself, which halts
+the ring with ``HALT_CAUSE`` 1 without a status write, so ``CONSUMER`` stays on
+the descriptor and the bytes already written to its buffer are not reported.
+``STATUS.HALTED`` waits for the status write, and a ``CMD.CLEAR_HALT`` written
+before then is ignored. After the halt is cleared the ring continues with the
+descriptor at ``CONSUMER``, which starts at its first byte.
 
 When a descriptor completes, the DMA writes its ``STATUS`` word (bytes 12 to
 15) with a single-beat write with byte strobes, so the rest of the descriptor
@@ -234,8 +233,9 @@ link reset.
 
 ``STATUS.HALTED`` is set only when the ring has left its channel and the status
 of every completed descriptor is in memory, including a parked descriptor that
-the halt completes, after an abort and after an error alike. Once HALTED reads 1, ``CONSUMER`` does not move until you clear the
-halt, so you can reuse the ring from ``CONSUMER`` at once.
+the halt completes, after an abort and after an error alike. Once HALTED reads
+1, ``CONSUMER`` does not move until you clear the halt, so you can reuse the
+ring from ``CONSUMER`` at once.
 
 Errors
 ------
@@ -246,7 +246,7 @@ aborted code and halts the ring with ``HALT_CAUSE`` 1. The data of an
 erroneous read is discarded. An error response to a descriptor fetch or a
 status write-back halts the ring with ``HALT_CAUSE`` 1 without a status write
 for that descriptor, unless the fetch is that of an IN descriptor handed back
-after its start (see IN transfers).
+after its start (IN transfers).
 ``CONSUMER`` still moves past a descriptor whose status write-back got the
 error, and its status word is left as software wrote it. A malformed
 descriptor is completed with the descriptor error code and halts the ring with
