@@ -667,6 +667,7 @@ module tb_test #(
   `include "dv/tests/core/core_in_park.svh"
   `include "dv/tests/core/core_out_disable.svh"
   `include "dv/tests/core/core_post_race.svh"
+  `include "dv/tests/core/core_halt_park.svh"
   // Left out of the coverage build, whose C++ then redefines the AXI memory's struct types
 `ifndef VERILATOR
   `include "dv/tests/core/core_in_share.svh"
@@ -794,6 +795,9 @@ module tb_test #(
       "streams_bulk", "streams_rules", "fault_stream_out_refused":
       expect_count(ERR_DPP_DISCARDED, 2, 2);
       "fault_stream_abort_dp": expect_count(ERR_DPP_DISCARDED, 1, 1 + 21);
+
+      // One status write or descriptor fetch answered with an error
+      "in_halt_handback", "out_halt_park": expect_count(ERR_AXI, 1, 1);
 
       // A receive reset loses symbol alignment, then Recovery
       "reset_rx_dma": expect_reactions(EK_ALIGNMENT, 1);
@@ -1038,6 +1042,12 @@ module tb_test #(
 
     end else if (name == "out_post_race") begin
       post_race(1'b0);
+
+    end else if (name == "in_halt_handback") begin
+      in_halt_handback();
+
+    end else if (name == "out_halt_park") begin
+      out_halt_park();
 
 `ifndef VERILATOR
     end else if (name == "in_share_random") begin
