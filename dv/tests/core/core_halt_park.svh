@@ -33,6 +33,8 @@
   longint unsigned halt_other_high = 0;
   int halt_other_reads = 0;
   int halt_read_collisions = 0;
+  longint unsigned halt_ring_low = 1;
+  longint unsigned halt_ring_high = 0;
   longint unsigned halt_fetch_low = 0;
   longint unsigned halt_fetch_high = 0;
   int halt_fetch_hits = 0;
@@ -59,6 +61,7 @@
     int aw_count = 0;
     int w_count = 0;
     int b_count = 0;
+    longint unsigned open_writes[$];
     while (halt_watch_on) begin
       real latency;
       @(negedge tb.core_clk);
@@ -68,6 +71,9 @@
       if (tb.axi_awvalid === 1'b1 && awready) begin
         longint unsigned address = longint'(tb.axi_awaddr);
         aw_count++;
+        open_writes.push_back(address);
+        if (address >= halt_ring_low && address <= halt_ring_high)
+          note($sformatf("status write to ring slot %0d", (address - halt_ring_low) / 16));
         if (halt_status_target != 0 && halt_status_burst == 0 &&
             (address & ~64'h7) == (halt_status_target & ~64'h7) && tb.axi_awlen == 8'd0) begin
           halt_status_burst = aw_count;
@@ -89,7 +95,11 @@
 
       // Write response of the armed write
       if (bvalid && tb.axi_bready === 1'b1) begin
+        longint unsigned address = open_writes.size() > 0 ? open_writes.pop_front() : 0;
         b_count++;
+        if (address >= halt_ring_low && address <= halt_ring_high)
+          note($sformatf("response %0d to the status write of ring slot %0d", bresp,
+               (address - halt_ring_low) / 16));
         if (halt_status_burst != 0 && b_count == halt_status_burst) begin
           halt_status_b_time = $realtime;
           note("response of the armed status write");
@@ -135,8 +145,8 @@
   //---------------------------------------------------------------------------
   // IN ring halted by a status write error while its next descriptor is handed back
 
-  // Software and host side of a, once b has started
-  task automatic halt_in_side(ref byte unsigned received_b[$], input core_scoreboard board_a);
+  // Software and host side of a, whose doorbell goes just ahead of b's
+  task automatic halt_in_side(input core_scoreboard board_a);
     byte unsigned data_d0[$];
     byte unsigned data_d1[$];
     byte unsigned data_new[$];
@@ -155,14 +165,9 @@
     int consumer;
     int later;
     realtime halted_at;
-    realtime start = $realtime;
     bit head_ok;
     bit host_a_ok;
     bit ok;
-
-    while (received_b.size() < 1024 && ($realtime - start) / 1.0e6 < 50.0)
-      @(posedge tb.core_clk);
-    check(received_b.size() >= 1024, "b: no packet within 50 us of its doorbell");
 
     // d0 without EOT and d1 with EOT behind one doorbell on a
     fill_random(data_d0, HALT_D0_BYTES);
@@ -175,7 +180,9 @@
     index_d1 = sw.put_descriptor(1'b1, 1, buffer_d1, HALT_D1_BYTES, 1'b1, 1'b1);
     halt_status_target = sw.slot_address(1'b1, 1, index_d0) + 12;
     sw.doorbell(1'b1, 1);
-    note($sformatf("a: d0 (%0d bytes) and d1 (%0d bytes, EOT) queued, d0's status write armed",
+    sw.doorbell(1'b1, 2);
+    note($sformatf(
+         "a: d0 (%0d bytes) and d1 (%0d bytes, EOT) queued, d0's status write armed, then b's doorbell",
          HALT_D0_BYTES, HALT_D1_BYTES));
 
     // Wait for the halt
@@ -285,6 +292,8 @@
     // a with two packets of buffer, b with four
     sw.setup_endpoint(1'b1, 1, EPTYPE_BULK, 1024, 3, 4, 2, 4);
     sw.setup_endpoint(1'b1, 2, EPTYPE_BULK, 1024, 3, 4, 6, 8);
+    halt_ring_low  = sw.slot_address(1'b1, 1, 0);
+    halt_ring_high = halt_ring_low + 16 * 16 - 1;
     host.shared_port = 1'b1;
     host.pipe_busy[2*2+1] = 1'b1;
     halt_watch_on = 1'b1;
@@ -304,7 +313,6 @@
     end
     halt_other_low  = buffers_b[0] - 8;
     halt_other_high = buffers_b[3] + 16384 + 8;
-    sw.doorbell(1'b1, 2);
 
     // The host reads b throughout
     fork
@@ -312,7 +320,7 @@
         host.bulk_in(2, 1024, 3, total_b, received_b, host_b_ok);
         note($sformatf("b: host read %0d bytes, completed %0d", received_b.size(), host_b_ok));
       end
-      halt_in_side(received_b, board_a);
+      halt_in_side(board_a);
     join
 
     // b completes whole
@@ -365,6 +373,8 @@
     // a and b with three packets of buffer each
     sw.setup_endpoint(1'b0, 1, EPTYPE_BULK, 1024, 3, 4, out_part_base, 6);
     sw.setup_endpoint(1'b0, 2, EPTYPE_BULK, 1024, 3, 4, out_part_base + 6, 6);
+    halt_ring_low  = sw.slot_address(1'b0, 1, 0);
+    halt_ring_high = halt_ring_low + 16 * 16 - 1;
 
     // d0 over an old buffer filled with a pattern
     buffer_old = new_buffer(PARK_D0_BYTES, 1'b1);
