@@ -93,7 +93,7 @@
         end
       end
 
-      // Write response of the armed write
+      // Write responses, the armed one timed
       if (bvalid && tb.axi_bready === 1'b1) begin
         longint unsigned address = open_writes.size() > 0 ? open_writes.pop_front() : 0;
         b_count++;
