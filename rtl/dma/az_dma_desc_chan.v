@@ -261,7 +261,9 @@ module az_dma_desc_chan #(
           fence_q[fence_ep] <= 1'b0;
           fence_resume_q[fence_ep] <= 1'b0;
         end
-        if (abort_ring[16*CHANNEL+fence_ep]) fence_resume_q[fence_ep] <= 1'b0;
+        if (abort_ring[16*CHANNEL+fence_ep] || halted[16*CHANNEL+fence_ep]) begin
+          fence_resume_q[fence_ep] <= 1'b0;
+        end
       end
     end
   end

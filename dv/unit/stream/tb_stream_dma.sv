@@ -2485,6 +2485,164 @@ module tb_stream_dma;
     check(halt_reg(0, ep) == 0, $sformatf("%s: halt not cleared", what));
   endtask
 
+
+  // Hand-back of a stream descriptor with EOT
+  task automatic eot_resume(input int ep, input int other, input int id, input int other_id,
+                            input int len, input string what);
+    int first = streams[0][ep][id].consumer;
+    packet_t expect_q[$];
+    logic [31:0] status;
+    post(0, ep, id, len, 1);
+    post(0, ep, id, 700, 1);
+    publish(0, ep, id);
+    void'(expected_in(ep, id, expect_q));
+    $display("tb_stream_dma: %s expects %0d packets", what, expect_q.size());
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    wait_filled(ep, in_slots, what);
+    serve_other(ep, other, other_id, {what, ", endpoint 2"});
+    status = get32(status_addr(ep, id, first) + 4);
+    check(!status[31], $sformatf("%s: handed-back status %08x written", what, status));
+    take_rest(ep, id, expect_q, 1, what);
+    check_status(0, ep, id, first, 1, len, what);
+    status = get32(status_addr(ep, id, first + 1) + 4);
+    check(!status[31], $sformatf("%s: next transfer status %08x written", what, status));
+    serve_in(ep, id, {what, ", next transfer"});
+  endtask
+
+  task automatic eot_refuse(input int ep, input int other, input int id, input int other_id,
+                            input string what);
+    int unloads = unload_count[0][ep];
+    int first = streams[0][ep][id].consumer;
+    logic [31:0] status;
+    post(0, ep, id, 3100, 1);
+    publish(0, ep, id);
+    acks_left[ep] = 1;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    wait_filled(ep, in_slots, what);
+    serve_other(ep, other, other_id, {what, ", endpoint 2"});
+    check(in_rewind_ok[ep], $sformatf("%s: rewind not allowed", what));
+    @(posedge clk);
+    str_in_rewind[ep] <= 1;
+    repeat (2) @(posedge clk);
+    in_dropped[ep] = 1;
+    in_held[ep] = 0;
+    in_packets[ep].delete();
+    acks_left[ep] = -1;
+    @(posedge clk);
+    str_in_load[ep] <= 0;
+    wait_unload(0, ep, unloads, what);
+    check(get16(context_addr(0, ep, id) + 12) == first && context_offset(ep, id) == MAX_PACKET,
+          $sformatf("%s: context CONSUMER %0d OFFSET %0d, expected %0d and %0d", what,
+                    get16(context_addr(0, ep, id) + 12), context_offset(ep, id), first,
+                    MAX_PACKET));
+    status = get32(status_addr(ep, id, first) + 4);
+    check(!status[31], $sformatf("%s: status %08x written", what, status));
+    resume_in(ep, id, MAX_PACKET, 1, {what, ", resumed"});
+  endtask
+
+  task automatic eot_abort(input int ep, input int other, input int id, input int other_id,
+                           input string what);
+    int unloads = unload_count[0][ep];
+    int first = streams[0][ep][id].consumer;
+    post(0, ep, id, 3000, 1);
+    publish(0, ep, id);
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    wait_filled(ep, in_slots, what);
+    serve_other(ep, other, other_id, {what, ", endpoint 2"});
+    fork
+      command(0, ep, 5'b00001, id);
+      set_load(0, ep, 0, id);
+    join
+    repeat (2) @(posedge clk);
+    in_dropped[ep] = 1;
+    in_held[ep] = 0;
+    in_packets[ep].delete();
+    acks_left[ep] = -1;
+    wait_unload(0, ep, unloads, what);
+    check_status(0, ep, id, first, 3, in_slots * MAX_PACKET, what);
+    check(get16(context_addr(0, ep, id) + 12) == ((first + 1) & 16'hFFFF), $sformatf(
+          "%s: context CONSUMER %0d", what, get16(context_addr(0, ep, id) + 12)));
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    check(halt_reg(0, ep) == 4'b1001, $sformatf("%s: halt %b", what, halt_reg(0, ep)));
+    streams[0][ep][id].consumer = (first + 1) & 16'hFFFF;
+    command(0, ep, 5'b00010, 0);
+    repeat (10) @(posedge clk);
+    check(halt_reg(0, ep) == 0, $sformatf("%s: halt not cleared", what));
+  endtask
+
+  task automatic run_in_hand_back_eot();
+    int ep = 1;
+    int other = 2;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    setup_endpoint(0, other);
+    for (int id = 1; id <= 32; id++) setup_stream(0, ep, id, 3, $urandom % 65536);
+    for (int id = 1; id <= 32; id++) setup_stream(0, other, id, 3, $urandom % 65536);
+    @(posedge clk);
+    $display("tb_stream_dma: EOT descriptor handed back inside its data");
+    eot_resume(ep, other, 3, 6, 3000, "EOT stream 3");
+    $display("tb_stream_dma: EOT descriptor handed back before its zero-length packet");
+    eot_resume(ep, other, 4, 7, in_slots * MAX_PACKET, "EOT stream 4 ZLP");
+    $display("tb_stream_dma: EOT descriptor handed back and refused");
+    eot_refuse(ep, other, 5, 8, "EOT stream 5 refused");
+    $display("tb_stream_dma: EOT descriptor handed back and aborted");
+    eot_abort(ep, other, 9, 10, "EOT stream 9 aborted");
+  endtask
+
+
+  task automatic eot_fetch_error(input int ep, input int other, input int id, input int other_id,
+                                 input string what);
+    int first = streams[0][ep][id].consumer;
+    int eots = 0;
+    logic [31:0] status;
+    post(0, ep, id, 3000, 1);
+    post(0, ep, id, 700, 1);
+    publish(0, ep, id);
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    wait_filled(ep, in_slots, what);
+    serve_other(ep, other, other_id, {what, ", endpoint 2"});
+    err_lo = status_addr(ep, id, first) - 8;
+    err_hi = err_lo + 16;
+    acks_left[ep] = -1;
+    for (int n = 0; n < 40000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    $display("tb_stream_dma: %s halt %b", what, halt_reg(0, ep));
+    check(halt_reg(0, ep) [0], $sformatf("%s: no halt", what));
+    status = get32(status_addr(ep, id, first) + 4);
+    $display("tb_stream_dma: %s EOT descriptor status %08x", what, status);
+    err_lo = -1;
+    err_hi = -1;
+    streams[0][ep][id].consumer = consumer_reg(0, ep);
+    command(0, ep, 5'b00010, 0);
+    repeat (8000) @(posedge clk);
+    status = get32(status_addr(ep, id, first + 1) + 4);
+    foreach (in_packets[ep][n]) if (in_packets[ep][n].eot) eots++;
+    $display("tb_stream_dma: %s after clear halt: next status %08x, %0d packets, %0d with eot",
+             what, status, in_packets[ep].size(), eots);
+    check(!status[31], $sformatf("%s: next transfer taken in the same load, status %08x", what,
+                                 status));
+    check(eots == 0, $sformatf("%s: %0d packets with EOT in the same load", what, eots));
+  endtask
+
+  task automatic run_in_hand_back_eot_error();
+    int ep = 1;
+    int other = 2;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    setup_endpoint(0, other);
+    for (int id = 1; id <= 32; id++) setup_stream(0, ep, id, 3, $urandom % 65536);
+    for (int id = 1; id <= 32; id++) setup_stream(0, other, id, 3, $urandom % 65536);
+    @(posedge clk);
+    $display("tb_stream_dma: EOT descriptor handed back, fetch error on its refetch");
+    eot_fetch_error(ep, other, 3, 6, "EOT stream 3 fetch error");
+  endtask
+
   task automatic run_in_hand_back_abort();
     int ep = 1;
     int other = 2;
@@ -2857,6 +3015,8 @@ module tb_stream_dma;
       "in_hand_back_rewind": run_in_hand_back_rewind();
       "in_hand_back_abort": run_in_hand_back_abort();
       "in_hand_back_random": run_in_hand_back_random(30);
+      "in_hand_back_eot": run_in_hand_back_eot();
+      "in_hand_back_eot_error": run_in_hand_back_eot_error();
       "random": run_random(40);
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
