@@ -667,6 +667,7 @@ module tb_test #(
   `include "dv/tests/core/core_in_park.svh"
   `include "dv/tests/core/core_out_disable.svh"
   `include "dv/tests/core/core_post_race.svh"
+  `include "dv/tests/core/core_stream_refuse.svh"
   // Left out of the coverage build, whose C++ then redefines the AXI memory's struct types
 `ifndef VERILATOR
   `include "dv/tests/core/core_in_share.svh"
@@ -1038,6 +1039,12 @@ module tb_test #(
 
     end else if (name == "out_post_race") begin
       post_race(1'b0);
+
+    end else if (name == "stream_in_wait_refuse") begin
+      stream_in_wait(1'b0);
+
+    end else if (name == "stream_in_wait_abort") begin
+      stream_in_wait(1'b1);
 
 `ifndef VERILATOR
     end else if (name == "in_share_random") begin
