@@ -8,6 +8,9 @@
   localparam int WAIT_B_LENGTH = 1500;
   localparam int WAIT_NEXT_LENGTH = 2000;
 
+  // Second transfer of b, more than its slots hold, left unread while a is refused or aborted
+  localparam int WAIT_BUSY_LENGTH = 8192;
+
   // Whole packets that the host reads and acknowledges before it refuses the stream
   localparam int WAIT_READ_PACKETS = 3;
 
@@ -46,7 +49,7 @@
       if (packet.is_tp(core_pkg::TP_ERDY) && packet.direction()) begin
         wait_b_erdys++;
         note($sformatf("%s of b taken aside", packet.describe()));
-        host.take_stray_erdy(packet);
+        if (host.erdy_owed[2][1]) host.take_stray_erdy(packet);
       end else check(0, $sformatf("%s while no transfer of b runs", packet.describe()));
     end
   endtask
@@ -122,15 +125,37 @@
                                     packet == null ? "" : packet.describe()));
   endtask
 
-  // Read b later when it did not move while a waited
-  task automatic wait_late_b(input bit b_ok, input core_scoreboard board);
+  // Read b later when it did not move while a waited, then its second transfer if queued
+  task automatic wait_late_b(input bit b_ok, input core_scoreboard board, input int busy_index);
     byte unsigned late[$];
     bit host_ok;
-    if (b_ok) return;
-    host.bulk_in(2, 1024, 3, WAIT_B_LENGTH, late, host_ok);
-    note($sformatf("b read again at the end: %0d bytes, completed %0d, %0d ERDYs of b taken aside",
-                   late.size(), host_ok, wait_b_erdys));
-    board.consume(late, "host b, read at the end");
+    bit ok;
+    if (!b_ok) begin
+      host.bulk_in(2, 1024, 3, WAIT_B_LENGTH, late, host_ok);
+      note($sformatf("b read again at the end: %0d bytes, completed %0d, %0d ERDYs of b taken aside",
+                     late.size(), host_ok, wait_b_erdys));
+      board.consume(late, "host b, read at the end");
+    end
+    if (busy_index < 0) return;
+    host.bulk_in(2, 1024, 3, WAIT_BUSY_LENGTH, late, host_ok);
+    check(host_ok, $sformatf("b: second transfer of %0d bytes did not complete", WAIT_BUSY_LENGTH));
+    board.consume(late, "host b, second transfer");
+    sw.wait_consumer(1'b1, 2, sw.producer[1][2], 100, ok);
+    sw.check_descriptor(1'b1, 2, busy_index, 1, WAIT_BUSY_LENGTH);
+  endtask
+
+  // Queue a second transfer on b that the host leaves unread, so b has work while a is refused
+  // or aborted
+  task automatic wait_busy_b(input core_scoreboard board, output int index);
+    byte unsigned data[$];
+    longint unsigned buffer;
+    fill_random(data, WAIT_BUSY_LENGTH);
+    board.produce(data);
+    buffer = new_buffer(WAIT_BUSY_LENGTH, 1'b0);
+    write_buffer(buffer, data);
+    index = sw.put_descriptor(1'b1, 2, buffer, WAIT_BUSY_LENGTH, 1'b1, 1'b1);
+    sw.doorbell(1'b1, 2);
+    note($sformatf("b: second transfer of %0d bytes queued and left unread", WAIT_BUSY_LENGTH));
   endtask
 
   //---------------------------------------------------------------------------
@@ -156,6 +181,8 @@
     bit ended;
     bit done;
     bit halted;
+    bit busy = $test$plusargs("wait_b_busy");
+    int busy_index = -1;
 
     // The aborted transfer is never checked at the end, because its data must not arrive
     if (abort) board_a = new("a: EP1 IN stream, aborted");
@@ -188,6 +215,7 @@
     check(rewind_status(wait_stream, index) == 32'h0 && wait_status_writes == 0, $sformatf(
           "a: descriptor status 0x%08h after %0d writes while the host has read nothing, expected unwritten",
           rewind_status(wait_stream, index), wait_status_writes));
+    if (busy) wait_busy_b(board_b, busy_index);
 
     if (!abort) begin
       // The host answers the ERDY and reads three packets, acknowledging each
@@ -200,7 +228,7 @@
         wait_receive(packet, 40000);
         if (!wait_dp_ok(packet, (seq + i) % SEQ_MOD, data, 1024 * i, $sformatf(
                         "a: packet %0d before the refusal", i))) begin
-          wait_late_b(b_ok, board_b);
+          wait_late_b(b_ok, board_b, busy_index);
           return;
         end
         board_a.consume(packet.payload, "a before the refusal");
@@ -238,7 +266,7 @@
               "a: %0d writes to the descriptor, expected its status once", wait_status_writes));
         rewind_expect_context(wait_stream, index + 1, 0, "a at the end of its transfer");
       end
-      wait_late_b(b_ok, board_b);
+      wait_late_b(b_ok, board_b, busy_index);
       note($sformatf("checked: b %s while a waited, refusal point in the context, no status before it, the rest from that byte once, one status of the whole length",
                      b_ok ? "served" : "NOT served"));
       return;
@@ -287,7 +315,7 @@
     check(wait_status_writes == 1, $sformatf(
           "a: %0d writes to the aborted descriptor, expected its status once",
           wait_status_writes));
-    wait_late_b(b_ok, board_b);
+    wait_late_b(b_ok, board_b, busy_index);
 
     // Clear the halt, then a new transfer queued at CONSUMER is served
     sw.write(sw.ep_reg(1'b1, 1, EPREG_CMD), 32'h2);
