@@ -18,6 +18,7 @@
   int wait_b_erdys;
   int wait_status_writes;
   longint unsigned wait_slot;
+  int wait_slot_count;
 
   // Fill slots of a: the largest power of two of 1,024-byte slots, at most 16, in its partition
   function automatic int wait_slots();
@@ -26,15 +27,15 @@
     return slots;
   endfunction
 
-  // Count the AXI writes into a's descriptor, which only its status write may make
+  // Count the AXI writes into a's first descriptors, which only their status writes may make
   task automatic wait_watch_status();
     fork
       forever begin
         @(posedge tb.core_clk);
         if (tb.axi_awvalid && awready && tb.axi_awaddr >= wait_slot &&
-            tb.axi_awaddr < wait_slot + 16) begin
+            tb.axi_awaddr < wait_slot + 16 * longint'(wait_slot_count)) begin
           wait_status_writes++;
-          note($sformatf("write to a's descriptor at 0x%0h (%0d so far)", tb.axi_awaddr,
+          note($sformatf("write to a's descriptors at 0x%0h (%0d so far)", tb.axi_awaddr,
                          wait_status_writes));
         end
       end
@@ -159,22 +160,51 @@
   endtask
 
   //---------------------------------------------------------------------------
-  // Endpoint a holds a started 16,384-byte descriptor of stream s whose ERDY the host leaves
-  // unanswered, with every fill slot full. Bulk endpoint b must be read meanwhile. Then either
-  // the host reads three packets of s and refuses it, or software aborts s.
+  // Statuses of a's first descriptors are all unwritten
+  function automatic void wait_expect_unwritten(input int indices[$], input string what);
+    foreach (indices[i])
+      check(rewind_status(wait_stream, indices[i]) == 32'h0, $sformatf(
+            "%s: descriptor %0d status 0x%08h, expected unwritten", what, indices[i],
+            rewind_status(wait_stream, indices[i])));
+    check(wait_status_writes == 0, $sformatf("%s: %0d writes to a's descriptors, expected none",
+                                             what, wait_status_writes));
+  endfunction
+
+  // Take the ERDY that offers a's stream for its next transfer, if it comes before the host asks
+  task automatic wait_offer(input string what);
+    core_packet packet;
+    wait_receive(packet, 40000);
+    if (fault_is_erdy(packet, 1'b1, wait_stream)) note($sformatf("%s: ERDY of the stream", what));
+    else
+      check(packet == null, $sformatf("%s: %s, expected ERDY of stream %0d", what,
+                                      packet == null ? "" : packet.describe(), wait_stream));
+  endtask
+
+  //---------------------------------------------------------------------------
+  // Endpoint a holds a started descriptor of stream s whose ERDY the host leaves unanswered,
+  // with every fill slot full. Bulk endpoint b must be read meanwhile. Then either the host
+  // reads three packets of s and refuses it, or software aborts s. The transfer of s is one
+  // 16,384-byte descriptor with EOT, or with +wait_split two of 8,192 bytes, the second with
+  // EOT. With +wait_b_busy, b has a second transfer that the host leaves unread meanwhile.
   task automatic stream_in_wait(input bit abort);
     core_scoreboard board_a;
     core_scoreboard board_b = new_board("b: EP2 IN");
+    core_scoreboard board_rest;
     byte unsigned data[$];
+    byte unsigned rest[$];
     byte unsigned next[$];
     core_packet packet;
     logic [31:0] status;
     logic [31:0] halted_status;
     int slots = wait_slots();
+    int lengths[$];
+    int indices[$];
     int index;
     int index_b;
     int next_index;
     int consumer;
+    int moved;
+    int offset;
     int seq;
     int errors_before;
     bit b_ok;
@@ -182,17 +212,21 @@
     bit done;
     bit halted;
     bit busy = $test$plusargs("wait_b_busy");
+    bit split = $test$plusargs("wait_split");
     int busy_index = -1;
 
-    // The aborted transfer is never checked at the end, because its data must not arrive
+    // The aborted descriptor is never checked at the end, because its data must not arrive
     if (abort) board_a = new("a: EP1 IN stream, aborted");
     else board_a = new_board("a: EP1 IN stream");
+    if (split) lengths = '{WAIT_LENGTH / 2, WAIT_LENGTH / 2};
+    else lengths = '{WAIT_LENGTH};
 
     wait_stream = $urandom_range(STREAM_COUNT, 1);
     wait_b_erdys = 0;
     wait_status_writes = 0;
-    note($sformatf("a: EP1 IN stream %0d, partition of %0d units (%0d slots), b: EP2 IN, %0d units",
-                   wait_stream, WAIT_A_UNITS, slots, WAIT_B_UNITS));
+    note($sformatf("a: EP1 IN stream %0d, %0d descriptors, partition of %0d units (%0d slots), b: EP2 IN, %0d units%s",
+                   wait_stream, lengths.size(), WAIT_A_UNITS, slots, WAIT_B_UNITS,
+                   busy ? ", b busy during the refusal or abort" : ""));
     setup_stream_endpoint(1'b1, 2, WAIT_A_UNITS);
     sw.setup_endpoint(1'b1, 2, EPTYPE_BULK, 1024, 3, 4, WAIT_B_BASE, WAIT_B_UNITS);
     fault_prime(1'b1);
@@ -200,8 +234,16 @@
     // Queue the whole transfer of s, which fills every slot of a and draws an ERDY
     fill_random(data, WAIT_LENGTH);
     board_a.produce(data);
-    rewind_queue(wait_stream, data, 1'b1, index);
+    offset = 0;
+    foreach (lengths[i]) begin
+      byte unsigned part[$] = data[offset:offset+lengths[i]-1];
+      rewind_queue(wait_stream, part, i == lengths.size() - 1, index);
+      indices.push_back(index);
+      offset += lengths[i];
+    end
+    index = indices[0];
     wait_slot = stream_ring(1'b1, wait_stream) + 16 * longint'(index % (1 << STREAM_RING_LOG2));
+    wait_slot_count = lengths.size();
     wait_watch_status();
     expect_stream_tp(core_pkg::TP_ERDY, 1'b1, 16'(wait_stream), "ERDY of a's stream");
     #(20.0 * 1.0e6);
@@ -212,9 +254,7 @@
     park_read_b(WAIT_B_LENGTH, board_b, index_b);
     b_ok = failures + host.errors == errors_before;
     if (!b_ok) note("b did not move while a's stream waited unread");
-    check(rewind_status(wait_stream, index) == 32'h0 && wait_status_writes == 0, $sformatf(
-          "a: descriptor status 0x%08h after %0d writes while the host has read nothing, expected unwritten",
-          rewind_status(wait_stream, index), wait_status_writes));
+    wait_expect_unwritten(indices, "a while the host has read nothing");
     if (busy) wait_busy_b(board_b, busy_index);
 
     if (!abort) begin
@@ -249,9 +289,7 @@
       check(ended, "a: stream not unloaded within 100 us of NoStream");
       rewind_expect_context(wait_stream, index, 1024 * WAIT_READ_PACKETS,
                             "a after the refusal");
-      check(rewind_status(wait_stream, index) == 32'h0 && wait_status_writes == 0, $sformatf(
-            "a after the refusal: descriptor status 0x%08h after %0d writes, expected unwritten",
-            rewind_status(wait_stream, index), wait_status_writes));
+      wait_expect_unwritten(indices, "a after the refusal");
       wait_quiet("a after the refusal, before the host selects the stream");
 
       // The host selects the stream, which resumes at the refusal point in a fresh packet
@@ -260,21 +298,25 @@
         fault_stream_ended(1'b1, 100.0, ended);
         check(ended, "a: stream not unloaded after its last packet was acknowledged");
         repeat (2000) @(posedge tb.core_clk);
-        fault_expect_status(rewind_status(wait_stream, index), 1, WAIT_LENGTH,
-                            "a: descriptor after the refusal and the rest of the transfer");
-        check(wait_status_writes == 1, $sformatf(
-              "a: %0d writes to the descriptor, expected its status once", wait_status_writes));
-        rewind_expect_context(wait_stream, index + 1, 0, "a at the end of its transfer");
+        foreach (indices[i])
+          fault_expect_status(rewind_status(wait_stream, indices[i]), 1, lengths[i], $sformatf(
+                              "a: descriptor %0d after the refusal and the rest of the transfer",
+                              indices[i]));
+        check(wait_status_writes == lengths.size(), $sformatf(
+              "a: %0d writes to its %0d descriptors, expected each status once",
+              wait_status_writes, lengths.size()));
+        rewind_expect_context(wait_stream, index + lengths.size(), 0,
+                              "a at the end of its transfer");
       end
       wait_late_b(b_ok, board_b, busy_index);
-      note($sformatf("checked: b %s while a waited, refusal point in the context, no status before it, the rest from that byte once, one status of the whole length",
+      note($sformatf("checked: b %s while a waited, refusal point in the context, no status before it, the rest from that byte once, one status of each descriptor's whole length",
                      b_ok ? "served" : "NOT served"));
       return;
     end
 
     // Software aborts s while its ERDY is still unanswered
-    note($sformatf("a: CMD.ABORT of stream %0d with %0d bytes in its slots", wait_stream,
-                   1024 * slots));
+    moved = lengths[0] < 1024 * slots ? lengths[0] : 1024 * slots;
+    note($sformatf("a: CMD.ABORT of stream %0d with %0d bytes in its slots", wait_stream, moved));
     sw.write(sw.ep_reg(1'b1, 1, EPREG_CMD), (32'h1 << CMD_ABORT_BIT) |
              (32'(wait_stream) << CMD_STREAM_LSB));
 
@@ -293,8 +335,7 @@
     check(halted && int'(status[3:1]) == 4, $sformatf(
           "a: STATUS 0x%08h after the abort, expected HALTED with HALT_CAUSE 4", status));
     if (halted) begin
-      fault_expect_status(halted_status, 3, 1024 * slots,
-                          "a: descriptor status when HALTED first read 1");
+      fault_expect_status(halted_status, 3, moved, "a: descriptor status when HALTED first read 1");
       check(consumer == (index + 1) % 65536, $sformatf(
             "a: CONSUMER %0d when HALTED first read 1, expected %0d", consumer,
             (index + 1) % 65536));
@@ -310,30 +351,50 @@
     check(next_index == consumer, $sformatf(
           "a: CONSUMER %0d 20 us after HALTED read 1, expected %0d as then", next_index,
           consumer));
-    fault_expect_status(rewind_status(wait_stream, index), 3, 1024 * slots,
+    fault_expect_status(rewind_status(wait_stream, index), 3, moved,
                         "a: aborted descriptor 20 us after the halt");
+    for (int i = 1; i < indices.size(); i++)
+      check(rewind_status(wait_stream, indices[i]) == 32'h0, $sformatf(
+            "a: descriptor %0d, not started, has status 0x%08h after the abort, expected unwritten",
+            indices[i], rewind_status(wait_stream, indices[i])));
     check(wait_status_writes == 1, $sformatf(
-          "a: %0d writes to the aborted descriptor, expected its status once",
+          "a: %0d writes to a's descriptors by 20 us after the halt, expected the aborted status once",
           wait_status_writes));
     wait_late_b(b_ok, board_b, busy_index);
 
-    // Clear the halt, then a new transfer queued at CONSUMER is served
+    // Clear the halt and queue a new transfer, so the ring is served from CONSUMER again
     sw.write(sw.ep_reg(1'b1, 1, EPREG_CMD), 32'h2);
     sw.read(sw.ep_reg(1'b1, 1, EPREG_STATUS), status);
     check(!status[0], $sformatf("a: STATUS 0x%08h after CMD.CLEAR_HALT", status));
+    if (split) begin
+      board_rest = new_board("a: second descriptor, left queued by the abort");
+      rest = data[lengths[0]:WAIT_LENGTH-1];
+      board_rest.produce(rest);
+    end
     board_a = new_board("a: EP1 IN stream after the abort");
     fill_random(next, WAIT_NEXT_LENGTH);
     board_a.produce(next);
     rewind_queue(wait_stream, next, 1'b1, next_index);
-    check(next_index == index + 1, $sformatf("a: new descriptor at index %0d, expected %0d",
-                                             next_index, index + 1));
-    wait_receive(packet, 40000);
-    if (fault_is_erdy(packet, 1'b1, wait_stream))
-      note("a: ERDY of the stream for the new transfer");
-    else
-      check(packet == null, $sformatf("a after the new doorbell: %s, expected ERDY of stream %0d",
-                                      packet == null ? "" : packet.describe(), wait_stream));
+    check(next_index == indices[$] + 1, $sformatf(
+          "a: new descriptor at index %0d, expected %0d", next_index, indices[$] + 1));
     stream_seq[1] = 0;
+
+    // The descriptor left queued is its own transfer, from its first byte
+    if (split) begin
+      wait_offer("a after the new doorbell");
+      wait_take(rest, 0, board_rest, "a: queued descriptor after the abort", done);
+      if (done) begin
+        fault_stream_ended(1'b1, 100.0, ended);
+        check(ended, "a: stream not unloaded after the queued descriptor");
+        repeat (2000) @(posedge tb.core_clk);
+        fault_expect_status(rewind_status(wait_stream, indices[1]), 1, lengths[1],
+                            "a: descriptor left queued by the abort");
+        rewind_expect_context(wait_stream, indices[1] + 1, 0, "a after the queued descriptor");
+      end
+    end
+
+    // The new transfer
+    wait_offer("a before the new transfer");
     wait_take(next, 0, board_a, "a after the abort", done);
     if (done) begin
       fault_stream_ended(1'b1, 100.0, ended);
@@ -341,10 +402,10 @@
       repeat (2000) @(posedge tb.core_clk);
       fault_expect_status(rewind_status(wait_stream, next_index), 1, WAIT_NEXT_LENGTH,
                           "a: new descriptor after CMD.CLEAR_HALT");
-      rewind_expect_context(wait_stream, index + 2, 0, "a after the new transfer");
+      rewind_expect_context(wait_stream, next_index + 1, 0, "a after the new transfer");
     end
-    fault_expect_status(rewind_status(wait_stream, index), 3, 1024 * slots,
+    fault_expect_status(rewind_status(wait_stream, index), 3, moved,
                         "a: aborted descriptor at the end");
-    note($sformatf("checked: b %s while a waited, aborted status with the bytes moved before HALTED, CONSUMER held while halted, the next transfer after CMD.CLEAR_HALT",
+    note($sformatf("checked: b %s while a waited, aborted status with the bytes moved before HALTED, CONSUMER held while halted, the ring served from CONSUMER after CMD.CLEAR_HALT",
                    b_ok ? "served" : "NOT served"));
   endtask
