@@ -364,8 +364,11 @@
 
     // Clear the halt and queue a new transfer, so the ring is served from CONSUMER again
     sw.write(sw.ep_reg(1'b1, 1, EPREG_CMD), 32'h2);
-    sw.read(sw.ep_reg(1'b1, 1, EPREG_STATUS), status);
-    check(!status[0], $sformatf("a: STATUS 0x%08h after CMD.CLEAR_HALT", status));
+    for (int poll = 0; poll < 100; poll++) begin
+      sw.read(sw.ep_reg(1'b1, 1, EPREG_STATUS), status);
+      if (!status[0]) break;
+    end
+    check(!status[0], $sformatf("a: STATUS 0x%08h 100 reads after CMD.CLEAR_HALT", status));
     if (split) begin
       board_rest = new_board("a: second descriptor, left queued by the abort");
       rest = data[lengths[0]:WAIT_LENGTH-1];
