@@ -17,6 +17,7 @@
   int wait_stream;
   int wait_b_erdys;
   int wait_status_writes;
+  int wait_fetches;
   longint unsigned wait_slot;
   int wait_slot_count;
 
@@ -27,7 +28,8 @@
     return slots;
   endfunction
 
-  // Count the AXI writes into a's first descriptors, which only their status writes may make
+  // Count the AXI writes into a's first descriptors, which only their status writes may make,
+  // and the reads of them. A read after the first shows that a descriptor was handed back.
   task automatic wait_watch_status();
     fork
       forever begin
@@ -38,6 +40,9 @@
           note($sformatf("write to a's descriptors at 0x%0h (%0d so far)", tb.axi_awaddr,
                          wait_status_writes));
         end
+        if (tb.axi_arvalid && arready && tb.axi_araddr >= wait_slot &&
+            tb.axi_araddr < wait_slot + 16 * longint'(wait_slot_count))
+          wait_fetches++;
       end
     join_none
   endtask
@@ -224,6 +229,7 @@
     wait_stream = $urandom_range(STREAM_COUNT, 1);
     wait_b_erdys = 0;
     wait_status_writes = 0;
+    wait_fetches = 0;
     note($sformatf("a: EP1 IN stream %0d, %0d descriptors, partition of %0d units (%0d slots), b: EP2 IN, %0d units%s",
                    wait_stream, lengths.size(), WAIT_A_UNITS, slots, WAIT_B_UNITS,
                    busy ? ", b busy during the refusal or abort" : ""));
@@ -254,6 +260,7 @@
     park_read_b(WAIT_B_LENGTH, board_b, index_b);
     b_ok = failures + host.errors == errors_before;
     if (!b_ok) note("b did not move while a's stream waited unread");
+    note($sformatf("a: its descriptors read in %0d bursts so far", wait_fetches));
     wait_expect_unwritten(indices, "a while the host has read nothing");
     if (busy) wait_busy_b(board_b, busy_index);
 
@@ -287,6 +294,7 @@
                      wait_stream, 1024 * WAIT_READ_PACKETS));
       fault_stream_ended(1'b1, 100.0, ended);
       check(ended, "a: stream not unloaded within 100 us of NoStream");
+      note($sformatf("a: its descriptors read in %0d bursts by the refusal", wait_fetches));
       rewind_expect_context(wait_stream, index, 1024 * WAIT_READ_PACKETS,
                             "a after the refusal");
       wait_expect_unwritten(indices, "a after the refusal");
@@ -319,6 +327,8 @@
     note($sformatf("a: CMD.ABORT of stream %0d with %0d bytes in its slots", wait_stream, moved));
     sw.write(sw.ep_reg(1'b1, 1, EPREG_CMD), (32'h1 << CMD_ABORT_BIT) |
              (32'(wait_stream) << CMD_STREAM_LSB));
+
+    note($sformatf("a: its descriptors read in %0d bursts by the abort", wait_fetches));
 
     // The status must be in memory when HALTED first reads 1
     halted = 1'b0;
