@@ -191,7 +191,7 @@
   // reads three packets of s and refuses it, or software aborts s. The transfer of s is one
   // 16,384-byte descriptor with EOT, or with +wait_split two of 8,192 bytes, the second with
   // EOT. With +wait_b_busy, b has a second transfer that the host leaves unread meanwhile.
-  task automatic stream_in_wait(input bit abort);
+  task automatic stream_in_wait(input bit by_abort);
     core_scoreboard board_a;
     core_scoreboard board_b = new_board("b: EP2 IN");
     core_scoreboard board_rest;
@@ -221,7 +221,7 @@
     int busy_index = -1;
 
     // The aborted descriptor is never checked at the end, because its data must not arrive
-    if (abort) board_a = new("a: EP1 IN stream, aborted");
+    if (by_abort) board_a = new("a: EP1 IN stream, aborted");
     else board_a = new_board("a: EP1 IN stream");
     if (split) lengths = '{WAIT_LENGTH / 2, WAIT_LENGTH / 2};
     else lengths = '{WAIT_LENGTH};
@@ -264,7 +264,7 @@
     wait_expect_unwritten(indices, "a while the host has read nothing");
     if (busy) wait_busy_b(board_b, busy_index);
 
-    if (!abort) begin
+    if (!by_abort) begin
       // The host answers the ERDY and reads three packets, acknowledging each
       seq = stream_seq[1];
       note($sformatf("a: host reads %0d packets of stream %0d from sequence %0d",
