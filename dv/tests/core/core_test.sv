@@ -670,6 +670,7 @@ module tb_test #(
   `include "dv/tests/core/core_out_resp.svh"
   `include "dv/tests/core/core_stream_handback.svh"
   `include "dv/tests/core/core_halt_park.svh"
+  `include "dv/tests/core/core_stream_refuse.svh"
   // Left out of the coverage build, whose C++ then redefines the AXI memory's struct types
 `ifndef VERILATOR
   `include "dv/tests/core/core_in_share.svh"
@@ -1053,13 +1054,21 @@ module tb_test #(
 
     end else if (name == "out_resp_random") begin
       out_resp_random();
+
     end else if (name == "stream_in_handback") begin
       stream_in_handback();
+
     end else if (name == "in_halt_handback") begin
       in_halt_handback();
 
     end else if (name == "out_halt_park") begin
       out_halt_park();
+
+    end else if (name == "stream_in_wait_refuse") begin
+      stream_in_wait(1'b0);
+
+    end else if (name == "stream_in_wait_abort") begin
+      stream_in_wait(1'b1);
 
 `ifndef VERILATOR
     end else if (name == "in_share_random") begin
