@@ -77,12 +77,6 @@ module az_dma_stream #(
     input wire [16*(OUT_EPS+1)-1:0] dma_ep_out_consumer,
     input wire [24*(IN_EPS+1)-1:0] dma_in_restart,
     /* verilator lint_on UNUSEDSIGNAL */
-    // The IN channel stops a stream ring after its descriptor with EOT itself
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire in_desc_take,
-    input wire [3:0] in_desc_ep,
-    input wire in_desc_eot,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire out_desc_take,
     input wire [3:0] out_desc_ep,
     input wire out_desc_eot,
