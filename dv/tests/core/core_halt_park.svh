@@ -370,7 +370,7 @@
       halt_watch_axi();
     join_none
 
-    // a and b with three packets of buffer each
+    // a and b with a 3 KB partition each, two 1,024-byte slots
     sw.setup_endpoint(1'b0, 1, EPTYPE_BULK, 1024, 3, 4, out_part_base, 6);
     sw.setup_endpoint(1'b0, 2, EPTYPE_BULK, 1024, 3, 4, out_part_base + 6, 6);
     halt_ring_low  = sw.slot_address(1'b0, 1, 0);

@@ -801,8 +801,17 @@ module tb_test #(
       expect_count(ERR_DPP_DISCARDED, 2, 2);
       "fault_stream_abort_dp": expect_count(ERR_DPP_DISCARDED, 1, 1 + 21);
 
-      // One status write or descriptor fetch answered with an error
-      "in_halt_handback", "out_halt_park": expect_count(ERR_AXI, 1, 1);
+      // One status write answered with an error
+      "in_halt_handback": expect_count(ERR_AXI, 1, 1);
+
+      // One descriptor fetch answered with an error. b's two 1,024-byte slots can both be full
+      // when the third DP of its burst arrives, and a DP that finds no free slot is answered
+      // NRDY and not committed, so it counts as a discarded DPP (Protocol layer and endpoint
+      // buffers, Received packets).
+      "out_halt_park": begin
+        expect_count(ERR_AXI, 1, 1);
+        expect_count(ERR_DPP_DISCARDED, 0, 1);
+      end
 
       // A receive reset loses symbol alignment, then Recovery
       "reset_rx_dma": expect_reactions(EK_ALIGNMENT, 1);
