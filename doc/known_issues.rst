@@ -485,45 +485,10 @@ Weaknesses
        from the receive clock, with +67.2 ps on the minimum delay of 0. The
        crossing slack of the RTL with the three-stage error count was not
        measured.
-   * - IN channel hold of stream rings
-     - A started descriptor of a stream IN ring is not handed back when its
-       endpoint is full, so it keeps the IN channel until all its bytes are
-       in the buffer, and a host that leaves such a stream unread stops the
-       other IN endpoints until it reads it. Bulk, interrupt and EP0 rings
-       are handed back (``in_park_unread_small``, ``in_share_random_large``,
-       ``ep0_in_unread_small``, ``ep0_in_abort_large``). A stream ring whose
-       descriptor is handed back would look idle and be unloaded with a
-       restart point of 0, so the bytes the host already has would be sent
-       again. Its aborted status would be written before the older held
-       completions, and the hand-back skip counts bytes placed in the buffer
-       where the restart point counts bytes acknowledged. Each needs a rule
-       that USB 3.2 and the interface do not give yet.
    * - EP0 hand-back
      - While another IN ring has work, a full EP0 is handed back after each
        of its packets, so its descriptor is fetched again for every packet
        of the data stage.
-   * - Halt beside a handed-back IN descriptor
-     - When a ring halts on an error (an AXI error of a status write, for
-       example) while its started IN descriptor is handed back,
-       ``STATUS.HALTED`` shows one cycle before the handed-back descriptor's
-       aborted status is taken, so ``CONSUMER`` moves once more after HALTED
-       reads 1, and a ``CMD.CLEAR_HALT`` written in that window is dropped.
-       Software that reuses the ring from ``CONSUMER`` as soon as HALTED reads
-       1 has that slot overwritten with the aborted status. A probe of the
-       DMA unit testbench shows it, and holding the halt until the parked
-       writer has taken the descriptor mends it in a scratch copy. It is not
-       mended in the RTL.
-   * - Halt of a ring with a parked OUT descriptor
-     - A halt that is not an abort (an AXI error of the fetch again of a
-       parked OUT descriptor, for example) keeps the parked descriptor's
-       place in the OUT engine and writes no status for it. When software
-       reuses the ring from ``CONSUMER`` with a new descriptor and clears the
-       halt, the packet held in the OUT buffer is counted on from the old
-       descriptor's bytes (a length of 1,724 for a 700-byte packet in the
-       probe) and written partly into the old descriptor's buffer, so data
-       and length are wrong. A probe of the DMA unit testbench shows it on
-       the final RTL and on the RTL before this release's hand-back changes.
-       It is not mended.
    * - Abort in a channel's release cycle
      - From reading only: an abort or retire of a ring in the cycle in which
        its channel releases it leaves the channel's abort flag set, so the

@@ -66,7 +66,9 @@ The AXI memory returns read data and write responses in order, no earlier than
 ``latency_ns`` (300 ns) after the address or the last write beat. Each ready
 and each response valid is drawn per cycle with ``ready_percent`` and
 ``valid_percent``. While ``hold_writes`` is set, AWREADY and WREADY stay low,
-so a test can let the endpoint buffer fill. An address range can be set to answer SLVERR. The memory
+so a test can let the endpoint buffer fill. While ``hold_responses`` is set, no new
+write response is given, and those that fall due meanwhile follow back to back
+once it is cleared. An address range can be set to answer SLVERR. The memory
 reports an error when a burst is not INCR of 8-byte beats, has more than 32
 beats or crosses 4 KB, when more than four bursts are outstanding in either
 direction, when a valid drops or its payload changes before ready, when write
@@ -409,6 +411,51 @@ Test                             Stimulus and check
                                  one packet at the start and most of the time one more before
                                  each transfer of another endpoint, whose packets arrive before
                                  its doorbell. Every buffer is compared with what the host sent
+``stream_in_handback``           EP1 IN with streams gets one 16,384-byte descriptor with EOT on a
+                                 primed stream, fills its partition and sends ERDY, which the host
+                                 leaves unanswered. 20 us later a transfer of 200 to 2,200 bytes on
+                                 bulk EP2 must reach the host whole within 100 us and complete
+                                 with code 1. The host then reads the stream, whose 16,384 bytes
+                                 must arrive in order and complete once, with the context written
+                                 back as the stream's end requires. Three seeds draw the packet
+                                 size, MAX_BURST, EP2's length and the stream
+``stream_in_wait_refuse``        as ``stream_in_handback``, then the host reads three packets of
+                                 the stream and refuses it. The context must hold CONSUMER at the
+                                 descriptor and OFFSET 3,072 with no status written, and when the
+                                 host selects the stream again the rest must arrive from byte
+                                 3,072 in a fresh packet and the descriptor complete once.
+                                 ``_busy`` leaves a second EP2 transfer unread meanwhile, and
+                                 ``_split`` uses two 8,192-byte descriptors, EOT on the second
+``stream_in_wait_abort``         as ``stream_in_handback``, with ``CMD.ABORT`` of EP1 after EP2
+                                 completes. When HALTED first reads 1 (cause 4) the descriptor's
+                                 status must already read code 3 with 4,096 bytes and CONSUMER
+                                 must be past it and stay there, and after ``CMD.CLEAR_HALT`` a new
+                                 descriptor at CONSUMER must be served
+``out_zlp_resp``                 bulk OUT with 512-byte packets and descriptors 30 (552 bytes) and
+                                 31 (69 bytes). The host sends 512, 0 and 44 bytes while the
+                                 memory holds its write responses, and then returns the four
+                                 burst responses in consecutive cycles. Descriptor 30 must
+                                 complete with code 2 and 512 bytes and 31 with code 2 and 44
+                                 bytes, with exact data
+``out_resp_random``              100 OUT transfers over two or three endpoints of full, short and
+                                 zero-length packets, with write responses held and released two
+                                 to four back to back. Every code, length and byte is checked
+                                 against a model of the OUT rules, and each transfer has a cycle
+                                 bound
+``in_halt_handback``             bulk IN endpoint a (two slots, never read) gets d0 of 1,500 bytes
+                                 and d1 of 16,384 bytes while the host reads endpoint b. d0's
+                                 status write gets SLVERR or DECERR 20 us late while d1 is
+                                 handed back. When HALTED first reads 1, d1 must read code 3 with
+                                 548 bytes and CONSUMER must be d0 + 2 and stay there, and a
+                                 600-byte descriptor queued there after ``CMD.CLEAR_HALT`` must be
+                                 sent
+``out_halt_park``                bulk OUT endpoint a writes two packets into an 8,192-byte d0,
+                                 which endpoint b's transfer parks. The fetch again of d0 gets
+                                 SLVERR or DECERR, and a must halt with cause 1, CONSUMER on d0 and
+                                 no status. After a new 4,096-byte descriptor is written into d0's
+                                 slot and the halt is cleared, the held 700-byte packet must land
+                                 at the start of the new buffer with code 2, and d0's old buffer
+                                 must be untouched past 2,048 bytes
 ================================ ==================================================================
 
 The results on the design of this release are in `Known issues

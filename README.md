@@ -64,8 +64,8 @@ The following work and are covered by the top-level and unit tests listed in
   PING_RESPONSE per PING; endpoint buffers with SECDED, with single and
   double errors injected at the top level.
 - DMA with descriptor rings that give up their channel while they wait for
-  software, the host or a free IN fill slot (a started bulk, interrupt or EP0
-  IN descriptor too, at a packet boundary), stream context
+  software, the host or a free IN fill slot (a started IN descriptor of any
+  ring but an isochronous one too, at a packet boundary), stream context
   arrays, unaligned buffers, abort and error halts, and an AXI4 master with
   four bursts outstanding each way; APB registers, link power-management
   registers and events, interrupts, and an error log that counts every event
