@@ -278,6 +278,16 @@ module az_dma_desc_restart #(
         skip_park_q[chan_ep] <= 1'b0;
       end
 
+      // Forget a load's offset that no descriptor took before an abort, a disable or a reset
+      // of the ring. A handed-back descriptor keeps its place until its status is taken.
+      for (restart_ep = 0; restart_ep < 16; restart_ep = restart_ep + 1) begin
+        if (in_abort_all[restart_ep] && skip_take_q[restart_ep] && !skip_park_q[restart_ep] &&
+            !(in_desc_take && chan_ep == restart_ep[3:0])) begin
+          skip_take_q[restart_ep] <= 1'b0;
+          skip_done_q[restart_ep] <= 1'b0;
+        end
+      end
+
       // Resume a handed-back descriptor past its moved bytes, and count them in its completion
       if (in_park) begin
         skip_q[chan_ep] <= in_moved;
