@@ -2282,6 +2282,77 @@ module tb_dma;
     check_status(1, 3, index_3, 2, 300, "OUT fetch race, OUT 3");
   endtask
 
+  // IN 1 keeps a 300-byte packet while it waits for software, then its next descriptor
+  // halts the ring with a fetch error (malformed 0) or as malformed (1). The kept packet
+  // is dropped, so the descriptor queued after CLEAR_HALT sends its own bytes alone.
+  task automatic kept_halt(input bit malformed);
+    desc_t kept, next, bad;
+    byte kept_data[$], next_data[$];
+    desc_t descs[$];
+    byte streams[$][$];
+    packet_t expected[$];
+    longint area = HIGH + 64'h1_0000;
+    int index_1 = producer[0][1];
+    int packets_1 = in_packets[1].size();
+    int axi_pulses = axi_error_pulses;
+    int desc_pulses = desc_error_pulses;
+    logic [3:0] halt_expected = malformed ? 4'b0101 : 4'b0011;
+    longint start;
+
+    $display("tb_dma: kept IN packet across a %s halt", malformed ? "malformed descriptor" :
+             "fetch error");
+    kept.addr = area + 3; kept.len = 300; kept.eot = 0; kept.ioc = 1;
+    random_buffer(kept.addr, kept.len, kept_data);
+    post(0, 1, kept);
+    wait_consumer(0, 1, index_1 + 1, "kept packet, first descriptor");
+    repeat (300) @(posedge clk);
+    check_status(0, 1, index_1, 1, kept.len, "kept packet, first descriptor");
+    if (in_packets[1].size() != packets_1) fail("kept packet: the partial packet was committed");
+
+    // Halt the ring on the next descriptor
+    if (!malformed) begin
+      err_lo = desc_address(0, 1, index_1 + 1);
+      err_hi = err_lo + 8;
+      next.addr = area + 64'h4001; next.len = 200; next.eot = 1; next.ioc = 0;
+      random_buffer(next.addr, next.len, next_data);
+      post(0, 1, next);
+    end else begin
+      bad.addr = area + 64'h4001; bad.len = 0; bad.eot = 0; bad.ioc = 0;
+      post(0, 1, bad);
+    end
+    start = cycle;
+    while (halt(0, 1) !== halt_expected && cycle - start < 20000) @(posedge clk);
+    err_lo = -1;
+    err_hi = -1;
+    if (halt(0, 1) !== halt_expected)
+      fail($sformatf("kept packet: HALT %b, expected %b", halt(0, 1), halt_expected));
+    if (malformed) begin
+      check_status(0, 1, index_1 + 1, 6, 0, "kept packet, malformed descriptor");
+      if (desc_error_pulses != desc_pulses + 1) fail("kept packet: descriptor error not counted");
+    end else if (axi_error_pulses != axi_pulses + 1) begin
+      fail("kept packet: fetch error not counted");
+    end
+    repeat (300) @(posedge clk);
+    if (in_packets[1].size() != packets_1) fail("kept packet: a packet was sent at the halt");
+
+    // Resume from CONSUMER with one descriptor with EOT
+    $display("tb_dma: CLEAR_HALT and one 200-byte descriptor with EOT");
+    producer[0][1] = consumer(0, 1);
+    command(0, 1, 5'b00010);
+    repeat (100) @(posedge clk);
+    if (halt(0, 1) !== 4'd0) fail($sformatf("kept packet: HALT %b after CLEAR_HALT", halt(0, 1)));
+    next.addr = area + 64'h6005; next.len = 200; next.eot = 1; next.ioc = 0;
+    random_buffer(next.addr, next.len, next_data);
+    post(0, 1, next);
+    wait_consumer(0, 1, producer[0][1], "kept packet, after the halt");
+    repeat (300) @(posedge clk);
+    check_status(0, 1, producer[0][1] - 1, 1, next.len, "kept packet, after the halt");
+    descs = '{next};
+    streams = '{next_data};
+    expect_in_packets(descs, streams, 1024, expected);
+    compare_in(1, packets_1, expected, "kept packet, after the halt");
+  endtask
+
   task automatic test_errors();
     desc_t descs[$];
     byte streams[$][$];
@@ -2751,6 +2822,8 @@ module tb_dma;
       "handback_fetch_error": test_handback_fetch_error();
       "load_handback": test_load_handback();
       "zlp_handback": test_zlp_handback();
+      "kept_fetch_error": kept_halt(0);
+      "kept_malformed": kept_halt(1);
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 

@@ -1342,6 +1342,84 @@ module tb_stream_dma;
     sweep_out_abort(ep, 11, MAX_PACKET + 200, cuts);
   endtask
 
+  // Stream 1 of IN 1 has OFFSET 100 and an empty ring. It is loaded and unloaded with no
+  // descriptor taken, after an abort of the endpoint when abort is set. The endpoint is then
+  // disabled and made an ordinary bulk ring, whose first descriptor starts at byte 0.
+  task automatic run_in_skip_left(input bit abort);
+    int ep = 1;
+    int unloads;
+    longint ring = HIGH + 32'h0004_0000;
+    longint addr = HIGH + 32'h0009_0003;
+    int base;
+    int index;
+    byte data[$];
+    logic [31:0] status;
+    setup_endpoint(0, ep);
+    setup_stream(0, ep, 1, 3, 0);
+    put16(context_addr(0, ep, 1) + 14, 100);
+    @(posedge clk);
+
+    $display("tb_stream_dma: load of stream 1 with OFFSET 100 and an empty ring%s",
+             abort ? ", aborted" : "");
+    unloads = unload_count[0][ep];
+    set_load(0, ep, 1, 1);
+    repeat (300) @(posedge clk);
+    if (abort) begin
+      command(0, ep, 5'b00001, 0);
+      repeat (50) @(posedge clk);
+    end
+    set_load(0, ep, 0, 1);
+    wait_unload(0, ep, unloads, "empty load");
+    repeat (50) @(posedge clk);
+    check(last_empty[0][ep], "empty load: unload not reported empty");
+
+    // Disable, make IN 1 an ordinary bulk ring and enable it
+    $display("tb_stream_dma: IN 1 as an ordinary ring with one 300-byte descriptor");
+    in_cfg[32*ep] = 1'b0;
+    repeat (20) @(posedge clk);
+    in_ring_base[64*ep+:64] = ring;
+    in_ring_size[32*ep+:32] = 3;
+    in_cfg[32*ep+:32] = 32'h1 | (32'd2 << 1) | (32'(MAX_PACKET) << 3);
+    repeat (20) @(posedge clk);
+    if (halt_reg(0, ep) != 4'd0) begin
+      command(0, ep, 5'b00010, 0);
+      repeat (20) @(posedge clk);
+    end
+    check(halt_reg(0, ep) == 4'd0, $sformatf("ordinary ring halted, HALT %b", halt_reg(0, ep)));
+    index = consumer_reg(0, ep);
+    base = mem_index(ring + 16 * (index & 7));
+    for (int b = 0; b < 8; b++) mem[base+b] = 8'(addr >> (8 * b));
+    for (int b = 0; b < 4; b++) mem[base+8+b] = 8'({6'd0, 1'b1, 1'b0, 24'd300} >> (8 * b));
+    for (int b = 0; b < 4; b++) mem[base+12+b] = 8'h00;
+    for (int n = 0; n < 300; n++) begin
+      mem[mem_index(addr+n)] = 8'($urandom);
+      data.push_back(mem[mem_index(addr+n)]);
+    end
+    in_packets[ep].delete();
+    doorbell(0, ep, 0, index + 1);
+    for (int n = 0; n < 20000 && consumer_reg(0, ep) != ((index + 1) & 16'hFFFF); n++)
+      @(posedge clk);
+    repeat (2000) @(posedge clk);
+    check(consumer_reg(0, ep) == ((index + 1) & 16'hFFFF), $sformatf(
+          "ordinary ring CONSUMER %0d, expected %0d", consumer_reg(0, ep), index + 1));
+    status = get32(ring + 16 * (index & 7) + 12);
+    check(status[31] && status[27:24] == 1 && status[23:0] == 300, $sformatf(
+          "ordinary ring status %08x, expected success with 300 bytes", status));
+    check(in_packets[ep].size() == 1, $sformatf(
+          "ordinary ring sent %0d packets, expected 1", in_packets[ep].size()));
+    if (in_packets[ep].size() > 0) begin
+      check(in_packets[ep][0].data.size() == 300 && in_packets[ep][0].eot, $sformatf(
+            "ordinary ring packet has %0d bytes eot %0d, expected 300 with EOT",
+            in_packets[ep][0].data.size(), in_packets[ep][0].eot));
+      foreach (data[n]) begin
+        if (n >= in_packets[ep][0].data.size() || in_packets[ep][0].data[n] !== data[n]) begin
+          fail($sformatf("ordinary ring packet differs from the buffer at byte %0d", n));
+          break;
+        end
+      end
+    end
+  endtask
+
   task automatic run_in();
     int ep = 1;
     int ids[3] = '{1, 17, 32};
@@ -2387,6 +2465,8 @@ module tb_stream_dma;
       "in_limit_random": run_in_limit_random(80);
       "in_abort_held": run_in_abort_held();
       "random": run_random(40);
+      "in_skip_unload": run_in_skip_left(0);
+      "in_skip_abort": run_in_skip_left(1);
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
     repeat (100) @(posedge clk);
