@@ -1373,13 +1373,14 @@ module tb_stream_dma;
     repeat (50) @(posedge clk);
     check(last_empty[0][ep], "empty load: unload not reported empty");
 
-    // Disable, make IN 1 an ordinary bulk ring and enable it
+    // Disable, make IN 1 an ordinary bulk ring and enable it, each change a full cycle ahead
+    // of the clock edge as from the register file
     $display("tb_stream_dma: IN 1 as an ordinary ring with one 300-byte descriptor");
-    in_cfg[32*ep] = 1'b0;
+    in_cfg[32*ep] <= 1'b0;
     repeat (20) @(posedge clk);
-    in_ring_base[64*ep+:64] = ring;
-    in_ring_size[32*ep+:32] = 3;
-    in_cfg[32*ep+:32] = 32'h1 | (32'd2 << 1) | (32'(MAX_PACKET) << 3);
+    in_ring_base[64*ep+:64] <= ring;
+    in_ring_size[32*ep+:32] <= 3;
+    in_cfg[32*ep+:32] <= 32'h1 | (32'd2 << 1) | (32'(MAX_PACKET) << 3);
     repeat (20) @(posedge clk);
     if (halt_reg(0, ep) != 4'd0) begin
       command(0, ep, 5'b00010, 0);
