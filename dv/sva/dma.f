@@ -5,3 +5,4 @@ dv/sva/az_dma_desc_sva.sv
 dv/sva/az_dma_in_sva.sv
 dv/sva/az_dma_out_sva.sv
 dv/sva/az_dma_stream_sva.sv
+dv/sva/az_dma_kept_sva.sv
