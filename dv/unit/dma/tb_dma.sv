@@ -2282,10 +2282,11 @@ module tb_dma;
     check_status(1, 3, index_3, 2, 300, "OUT fetch race, OUT 3");
   endtask
 
-  // IN 1 keeps a 300-byte packet while it waits for software, then its next descriptor
-  // halts the ring with a fetch error (malformed 0) or as malformed (1). The kept packet
-  // is dropped, so the descriptor queued after CLEAR_HALT sends its own bytes alone.
-  task automatic kept_halt(input bit malformed);
+  // IN 1 keeps a 300-byte packet while it waits for software, then the ring halts: its next
+  // descriptor gets a fetch error (cause 0) or is malformed (1), or the status write of the
+  // descriptor that left the packet gets an error response (2). The kept packet is dropped,
+  // so the descriptor queued after CLEAR_HALT sends its own bytes alone.
+  task automatic kept_halt(input int cause);
     desc_t kept, next, bad;
     byte kept_data[$], next_data[$];
     desc_t descs[$];
@@ -2296,27 +2297,33 @@ module tb_dma;
     int packets_1 = in_packets[1].size();
     int axi_pulses = axi_error_pulses;
     int desc_pulses = desc_error_pulses;
-    logic [3:0] halt_expected = malformed ? 4'b0101 : 4'b0011;
+    logic [3:0] halt_expected = (cause == 1) ? 4'b0101 : 4'b0011;
+    string causes[3] = '{"fetch error", "malformed descriptor", "status write error"};
     longint start;
 
-    $display("tb_dma: kept IN packet across a %s halt", malformed ? "malformed descriptor" :
-             "fetch error");
+    $display("tb_dma: kept IN packet across a halt on a %s", causes[cause]);
     kept.addr = area + 3; kept.len = 300; kept.eot = 0; kept.ioc = 1;
     random_buffer(kept.addr, kept.len, kept_data);
     post(0, 1, kept);
+    if (cause == 2) begin
+      // Fail the status write alone, once the descriptor has been fetched and taken
+      while (!u_dma.in_desc_take) @(posedge clk);
+      err_lo = desc_address(0, 1, index_1) + 8;
+      err_hi = err_lo + 8;
+    end
     wait_consumer(0, 1, index_1 + 1, "kept packet, first descriptor");
     repeat (300) @(posedge clk);
-    check_status(0, 1, index_1, 1, kept.len, "kept packet, first descriptor");
+    if (cause != 2) check_status(0, 1, index_1, 1, kept.len, "kept packet, first descriptor");
     if (in_packets[1].size() != packets_1) fail("kept packet: the partial packet was committed");
 
     // Halt the ring on the next descriptor
-    if (!malformed) begin
+    if (cause == 0) begin
       err_lo = desc_address(0, 1, index_1 + 1);
       err_hi = err_lo + 8;
       next.addr = area + 64'h4001; next.len = 200; next.eot = 1; next.ioc = 0;
       random_buffer(next.addr, next.len, next_data);
       post(0, 1, next);
-    end else begin
+    end else if (cause == 1) begin
       bad.addr = area + 64'h4001; bad.len = 0; bad.eot = 0; bad.ioc = 0;
       post(0, 1, bad);
     end
@@ -2326,11 +2333,11 @@ module tb_dma;
     err_hi = -1;
     if (halt(0, 1) !== halt_expected)
       fail($sformatf("kept packet: HALT %b, expected %b", halt(0, 1), halt_expected));
-    if (malformed) begin
+    if (cause == 1) begin
       check_status(0, 1, index_1 + 1, 6, 0, "kept packet, malformed descriptor");
       if (desc_error_pulses != desc_pulses + 1) fail("kept packet: descriptor error not counted");
     end else if (axi_error_pulses != axi_pulses + 1) begin
-      fail("kept packet: fetch error not counted");
+      fail("kept packet: AXI error not counted once");
     end
     repeat (300) @(posedge clk);
     if (in_packets[1].size() != packets_1) fail("kept packet: a packet was sent at the halt");
@@ -2824,6 +2831,7 @@ module tb_dma;
       "zlp_handback": test_zlp_handback();
       "kept_fetch_error": kept_halt(0);
       "kept_malformed": kept_halt(1);
+      "kept_write_error": kept_halt(2);
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
