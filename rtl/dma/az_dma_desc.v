@@ -502,7 +502,8 @@ module az_dma_desc #(
   assign in_desc_eot = chan_desc_eot[0];
   assign in_abort = chan_abort[0];
   assign in_release = chan_release[0];
-  assign in_abort_ring = abort_ring[IN_EPS:0];
+  // Drop the packet kept for an IN ring on any halt, as on an abort
+  assign in_abort_ring = abort_ring[IN_EPS:0] | halted_q[IN_EPS:0];
   assign in_done_ready = chan_inflight[0] & chan_done_take[0];
 
   assign out_desc_valid = chan_desc_valid[1];

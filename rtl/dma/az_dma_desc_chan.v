@@ -270,16 +270,13 @@ module az_dma_desc_chan #(
 
   // Drop the partly filled packet of an IN ring that stops on an error between
   // descriptors, because the engine reaches no packet boundary by itself
-  // A halt with no descriptor in flight also drops the packet kept for the ring while it
-  // waited for software. The drop starts with the flush, before the ring can be released.
-  wire halt_idle = (halted[ring_id] | fetch_error | desc_error) & ~inflight & ~engine_take;
   reg drop_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_q <= 1'b0;
     end else if (!active_q || release_now) begin
       drop_q <= 1'b0;
-    end else if ((CHANNEL == 0) && ((flushing_q && engine_parkable) || halt_idle)) begin
+    end else if ((CHANNEL == 0) && flushing_q && engine_parkable) begin
       drop_q <= 1'b1;
     end
   end

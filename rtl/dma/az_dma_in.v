@@ -543,9 +543,7 @@ module az_dma_in #(
       park_valid_q <= {IN_P2{1'b0}};
     end else begin
       for (park_ep = 0; park_ep < IN_N; park_ep = park_ep + 1) begin
-        // The channel's drop is for its own ring, which is the one offered
-        if (abort_ring[park_ep] ||
-            ((resume || abort_ep) && take_index == park_ep[IN_IDX_W-1:0])) begin
+        if (abort_ring[park_ep] || (resume && take_index == park_ep[IN_IDX_W-1:0])) begin
           park_valid_q[park_ep] <= 1'b0;
         end else if (park && park_index == park_ep[IN_IDX_W-1:0]) begin
           park_valid_q[park_ep] <= 1'b1;
