@@ -312,7 +312,7 @@ is the line that was run.
      - killed
    * - M17
      - dma
-     - ``az_dma_desc_chan.v:286``
+     - ``az_dma_desc_chan.v:319``
      - control
      - ``flushing_q <= 1'b0;``
      - ``flushing_q <= 1'b1;``
@@ -352,7 +352,7 @@ is the line that was run.
      - killed
    * - M22
      - dma
-     - ``az_dma_desc_chan.v:382``
+     - ``az_dma_desc_chan.v:415``
      - data
      - ``assign fetch_beats = {2'b00, fetch_count_q, 1'b0};``
      - ``assign fetch_beats = {2'b00, fetch_count_q, 1'b1};``
@@ -432,7 +432,7 @@ is the line that was run.
      - killed
    * - M34
      - stream
-     - ``az_dma_stream.v:590``
+     - ``az_dma_stream.v:584``
      - control
      - ``if (want_load[scan] && stream_ring[scan]) begin``
      - ``if (!(want_load[scan] && stream_ring[scan])) begin``
@@ -448,7 +448,7 @@ is the line that was run.
      - killed
    * - M36
      - stream
-     - ``az_dma_stream.v:237``
+     - ``az_dma_stream.v:232``
      - data
      - ``{reg_ep_in_ring_size[32*ring+5+:27], 1'b0, log2_q[ring]} :``
      - ``{reg_ep_in_ring_size[32*ring+5+:27], 1'b1, log2_q[ring]} :``
