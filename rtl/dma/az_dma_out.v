@@ -165,8 +165,9 @@ module az_dma_out #(
   // its release is kept from the buffer, and its bytes are taken out of the
   // descriptor's count.
   reg void_q;
+  reg ep_fresh_q;
   wire packet_held = packet_open_q | release_pending_q;
-  wire void_now = void_q | (packet_held & ~ep_enabled_q);
+  wire void_now = void_q | (packet_held & ~ep_enabled_q & ~ep_fresh_q);
 
   // Burst size: to the next 256-byte boundary, the packet end or the buffer end
   // Room to the page end and the bytes left, taken in the open step ahead of
@@ -187,7 +188,20 @@ module az_dma_out #(
   wire step_desc_full = (remain_q[23:11] == 13'd0) & (remain_q[10:0] == step);
   wire step_packet_end = (packet_left == step);
 
-  wire take = (issue_state_q == ISSUE_IDLE) & desc_valid & ~stop;
+  // Kept places of packets left open by rings that wait for software
+  reg [OUT_P2-1:0] kept_valid_q;
+  reg [10:0] kept_off_q[0:OUT_P2-1];
+  reg [10:0] kept_left_q[0:OUT_P2-1];
+  reg kept_short_q[0:OUT_P2-1];
+  reg [OUT_P2-1:0] kept_drop_q;
+  reg dropping_q;
+  reg drop_send_q;
+  reg [OUT_IDX_W-1:0] kept_drop_index;
+  wire drained;
+  wire keep;
+  wire kept_drop_start = (issue_state_q == ISSUE_IDLE) & drained & ~dropping_q & (|kept_drop_q);
+
+  wire take = (issue_state_q == ISSUE_IDLE) & desc_valid & ~stop & ~dropping_q & ~kept_drop_start;
 
   // Descriptors put aside while their ring waits for the host
   reg [OUT_P2-1:0] park_valid_q;
@@ -199,12 +213,14 @@ module az_dma_out #(
   wire [OUT_IDX_W-1:0] take_index = desc_ep[OUT_IDX_W-1:0];
   wire [OUT_IDX_W-1:0] park_index = ep_q[OUT_IDX_W-1:0];
   wire resume = take & park_valid_q[take_index];
+  wire kept_take = take & kept_valid_q[take_index];
   wire park;
   wire open_state = (issue_state_q == ISSUE_OPEN);
   wire zlp_push = open_state & ~stop & ~packet_open_q & packet_ready & (avail_len == 11'd0) &
       both_room;
   wire marker_push = open_state & stop & both_room;
   wire drop_push = (issue_state_q == ISSUE_IDLE) & abort_ep & packet_open_q & seg_room;
+  wire kept_drop_push = drop_send_q & seg_room;
   // Only an error stops a packet being issued, so abort_ep stays off this path
   wire void_push = open_state & ~error_stop & packet_open_q & void_now & both_room;
   wire send_push = (issue_state_q == ISSUE_SEND) & ~stop & ~void_now & both_room & data_req_ready;
@@ -259,9 +275,23 @@ module az_dma_out #(
         holdoff_q <= holdoff_q - 2'd1;
       end
 
+      // Pick up a kept packet at the take of its next descriptor
+      if (kept_take) begin
+        packet_open_q  <= 1'b1;
+        packet_off_q   <= kept_off_q[take_index];
+        packet_left_q  <= kept_left_q[take_index];
+        packet_short_q <= kept_short_q[take_index];
+      end
+
+      // Release the rest of a kept packet that was dropped
+      if (kept_drop_start) ep_q <= {{(4 - OUT_IDX_W) {1'b0}}, kept_drop_index};
+      if (kept_drop_push) release_pending_q <= 1'b1;
+
       case (issue_state_q)
         ISSUE_IDLE: begin
-          if (drop_push) begin
+          if (keep) begin
+            packet_open_q <= 1'b0;
+          end else if (drop_push) begin
             packet_open_q <= 1'b0;
             release_pending_q <= 1'b1;
           end else if (resume) begin
@@ -338,7 +368,8 @@ module az_dma_out #(
 
   // Records for the drain and response sides
   // A void packet ends in a record with neither a burst nor a descriptor end
-  wire seg_push = send_push | zlp_push | (marker_push & packet_open_q) | drop_push | void_push;
+  wire seg_push = send_push | zlp_push | (marker_push & packet_open_q) | drop_push | void_push |
+      kept_drop_push;
   wire burst_push = send_push | zlp_push | marker_push | void_push;
   // Pick the record by the state, which allows a send only in the send step
   // and a void record only for an open packet with no error, to keep
@@ -720,14 +751,77 @@ module az_dma_out #(
   assign done_code  = done_code_q[done_rd_q[1:0]];
   assign done_len   = done_len_q[done_rd_q[1:0]];
 
-  wire drained = ~packet_open_q & ~release_pending_q & seg_empty & ~drain_active_q &
-      (reads_q == 4'd0) & ~data_ready & ~head_valid_q & ~align_busy & burst_empty & ~done_valid;
+  wire settled = ~release_pending_q & seg_empty & ~drain_active_q & (reads_q == 4'd0) &
+      ~data_ready & ~head_valid_q & ~align_busy & burst_empty & ~done_valid;
+  assign drained = ~packet_open_q & settled;
 
-  assign boundary = (issue_state_q == ISSUE_IDLE) & drained;
+  // A packet whose descriptors are all complete is kept when its ring leaves
+  // the channel, so the channel sees a boundary there
+  wire keepable = (issue_state_q == ISSUE_IDLE) & packet_open_q & settled & ~stop & ~void_now &
+      ~dropping_q;
+  assign boundary = ((issue_state_q == ISSUE_IDLE) & drained) | keepable;
+  assign keep = release_ep & keepable;
 
   // A descriptor that waits for the host between packets can be parked
   assign parkable = (issue_state_q == ISSUE_OPEN) & drained & ~stop & ~avail_all[ep_q];
   assign park = release_ep & parkable;
+
+  // Pick a dropped kept packet to release
+  integer drop_ep;
+  always @(*) begin
+    kept_drop_index = {OUT_IDX_W{1'b0}};
+    for (drop_ep = OUT_N - 1; drop_ep >= 0; drop_ep = drop_ep - 1) begin
+      if (kept_drop_q[drop_ep]) kept_drop_index = drop_ep[OUT_IDX_W-1:0];
+    end
+  end
+
+  // Kept places, dropped by an abort of their ring
+  // A kept packet of an enabled endpoint is released from the buffer, while a
+  // disable has emptied the endpoint already.
+  integer kept_ep;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_valid_q <= {OUT_P2{1'b0}};
+      kept_drop_q <= {OUT_P2{1'b0}};
+      dropping_q <= 1'b0;
+      drop_send_q <= 1'b0;
+      ep_fresh_q <= 1'b0;
+    end else begin
+      ep_fresh_q <= kept_take;
+      for (kept_ep = 0; kept_ep < OUT_N; kept_ep = kept_ep + 1) begin
+        if (abort_ring[kept_ep]) begin
+          kept_valid_q[kept_ep] <= 1'b0;
+          if ((kept_valid_q[kept_ep] || (keep && park_index == kept_ep[OUT_IDX_W-1:0])) &&
+              cfg_all[32*kept_ep]) begin
+            kept_drop_q[kept_ep] <= 1'b1;
+          end
+        end else if (kept_take && take_index == kept_ep[OUT_IDX_W-1:0]) begin
+          kept_valid_q[kept_ep] <= 1'b0;
+        end else if (keep && park_index == kept_ep[OUT_IDX_W-1:0]) begin
+          kept_valid_q[kept_ep] <= 1'b1;
+        end
+        if (kept_drop_start && kept_drop_index == kept_ep[OUT_IDX_W-1:0]) begin
+          kept_drop_q[kept_ep] <= 1'b0;
+        end
+      end
+      if (kept_drop_start) begin
+        dropping_q  <= 1'b1;
+        drop_send_q <= 1'b1;
+      end else if (kept_drop_push) begin
+        drop_send_q <= 1'b0;
+      end else if (dropping_q && !drop_send_q && release_fire) begin
+        dropping_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (keep) begin
+      kept_off_q[park_index] <= packet_off_q;
+      kept_left_q[park_index] <= packet_left_q;
+      kept_short_q[park_index] <= packet_short_q;
+    end
+  end
 
   integer park_ep;
   always @(posedge clk or negedge rst_n) begin

@@ -2997,6 +2997,111 @@ module tb_dma;
     end
   endtask
 
+  // Start a short packet of 1,000 bytes on OUT 1 with one 500-byte descriptor, which completes
+  // with success and leaves OUT 1 waiting for software inside the packet
+  task automatic start_out1_mid(input longint addr, output byte packet[$], input string what);
+    desc_t first;
+    int index_1 = producer[1][1];
+    packet = {};
+    for (int n = 0; n < 1000; n++) packet.push_back(8'($urandom));
+    for (int n = 0; n < 600; n++) mem[mem_index(addr+n)] = 8'hA5;
+    out_queue[1].push_back(packet);
+    first.addr = addr; first.len = 500; first.ioc = 1; first.eot = 0;
+    post(1, 1, first);
+    wait_consumer(1, 1, index_1 + 1, what);
+    check_status(1, 1, index_1, 1, 500, what);
+    for (int n = 0; n < 500; n++)
+    if (mem[mem_index(addr+n)] !== packet[n]) begin
+      fail($sformatf("%s: first buffer byte %0d is %02x, expected %02x", what, n,
+                     mem[mem_index(addr+n)], packet[n]));
+      break;
+    end
+    if (mem[mem_index(addr+500)] !== 8'hA5) fail($sformatf("%s: first buffer overrun", what));
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Check that a buffer holds exactly the given bytes, followed by the fill byte
+  task automatic check_out_bytes(input longint addr, input byte packet[$], input int from,
+                                 input int count, input string what);
+    for (int n = 0; n < count; n++)
+    if (mem[mem_index(addr+n)] !== packet[from+n]) begin
+      fail($sformatf("%s: byte %0d is %02x, expected %02x", what, n, mem[mem_index(addr+n)],
+                     packet[from+n]));
+      break;
+    end
+    if (mem[mem_index(addr+count)] !== 8'hA5) fail($sformatf("%s: buffer written past its data", what));
+  endtask
+
+  // OUT 1 waits for software inside a packet, so OUT 3 is served in the meantime, and the packet
+  // continues into OUT 1's next descriptor from the byte where it stopped
+  task automatic test_out_mid_packet();
+    desc_t next_1, only_3;
+    byte packet_1[$], packet_3[$];
+    int index_1 = producer[1][1], index_3 = producer[1][3];
+    longint start;
+    string what = "OUT ring waiting inside a packet";
+    $display("tb_dma: %s", what);
+    start_out1_mid(HIGH + 64'h8_0003, packet_1, what);
+
+    // Serve OUT 3 while OUT 1 waits
+    for (int n = 0; n < 100; n++) packet_3.push_back(8'($urandom));
+    only_3.addr = HIGH + 64'h9_0005; only_3.len = 2000; only_3.ioc = 1; only_3.eot = 0;
+    for (int n = 0; n < 200; n++) mem[mem_index(only_3.addr+n)] = 8'hA5;
+    out_queue[3].push_back(packet_3);
+    post(1, 3, only_3);
+    start = cycle;
+    while (consumer(1, 3) != ((index_3 + 1) & 16'hFFFF) && cycle - start < 20000) @(posedge clk);
+    $display("tb_dma: OUT 3 served after %0d cycles", cycle - start);
+    if (consumer(1, 3) != ((index_3 + 1) & 16'hFFFF))
+      fail($sformatf("%s: OUT 3 not served within 20,000 cycles", what));
+    check_status(1, 3, index_3, 2, 100, {what, ", OUT 3"});
+    check_out_bytes(only_3.addr, packet_3, 0, 100, {what, ", OUT 3"});
+    if (consumer(1, 1) != ((index_1 + 1) & 16'hFFFF))
+      fail($sformatf("%s: OUT 1 CONSUMER moved without a descriptor", what));
+    if (out_queue[1].size() != 1) fail($sformatf("%s: OUT 1's packet left the buffer", what));
+
+    // Continue the packet into OUT 1's next descriptor
+    next_1.addr = HIGH + 64'hA_0007; next_1.len = 1000; next_1.ioc = 1; next_1.eot = 0;
+    for (int n = 0; n < 600; n++) mem[mem_index(next_1.addr+n)] = 8'hA5;
+    post(1, 1, next_1);
+    wait_consumer(1, 1, index_1 + 2, {what, ", OUT 1 next"});
+    check_status(1, 1, index_1 + 1, 2, 500, {what, ", OUT 1 next"});
+    check_out_bytes(next_1.addr, packet_1, 500, 500, {what, ", OUT 1 next"});
+    repeat (200) @(posedge clk);
+    if (out_queue[1].size() != 0) fail($sformatf("%s: OUT 1's packet not released", what));
+  endtask
+
+  // An abort of OUT 1 while it waits inside a packet releases the packet's rest unwritten, and
+  // the next packet starts at the first byte of the next descriptor
+  task automatic test_out_mid_abort();
+    desc_t next_1;
+    byte packet_1[$], packet_2[$];
+    int index_1 = producer[1][1];
+    longint start;
+    string what = "abort of an OUT ring waiting inside a packet";
+    $display("tb_dma: %s", what);
+    start_out1_mid(HIGH + 64'h8_0003, packet_1, what);
+
+    command(1, 1, 5'b00001);
+    start = cycle;
+    while (out_queue[1].size() != 0 && cycle - start < 5000) @(posedge clk);
+    if (out_queue[1].size() != 0) fail($sformatf("%s: the packet's rest was not released", what));
+    repeat (500) @(posedge clk);
+    if (halt(1, 1) !== 4'b0000)
+      fail($sformatf("%s: halt 0x%x on a ring with no descriptor queued", what, halt(1, 1)));
+    if (consumer(1, 1) != ((index_1 + 1) & 16'hFFFF))
+      fail($sformatf("%s: CONSUMER moved without a descriptor", what));
+
+    for (int n = 0; n < 300; n++) packet_2.push_back(8'($urandom));
+    out_queue[1].push_back(packet_2);
+    next_1.addr = HIGH + 64'hA_0007; next_1.len = 1000; next_1.ioc = 1; next_1.eot = 0;
+    for (int n = 0; n < 600; n++) mem[mem_index(next_1.addr+n)] = 8'hA5;
+    post(1, 1, next_1);
+    wait_consumer(1, 1, index_1 + 2, {what, ", next packet"});
+    check_status(1, 1, index_1 + 1, 2, 300, {what, ", next packet"});
+    check_out_bytes(next_1.addr, packet_2, 0, 300, {what, ", next packet"});
+  endtask
+
   string test_name;
 
   initial begin
@@ -3067,6 +3172,8 @@ module tb_dma;
       "halt_handback": test_halt_handback();
       "out_park_fetch_error": test_out_park_fetch_error();
       "out_park_halt": test_out_park_halt();
+      "out_mid_packet": test_out_mid_packet();
+      "out_mid_abort": test_out_mid_abort();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
