@@ -1,7 +1,8 @@
 // OUT data mover checker
 
 module az_dma_out_sva #(
-    parameter integer AXI_ADDR_W = 64
+    parameter integer AXI_ADDR_W = 64,
+    parameter integer KEPT_N = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,7 +37,16 @@ module az_dma_out_sva #(
     input logic resp_valid,
     input logic burst_pop,
     input logic head_burst,
-    input logic [2:0] held_count
+    input logic [2:0] held_count,
+    input logic [KEPT_N-1:0] kept_valid_q,
+    input logic [KEPT_N-1:0] kept_drop_q,
+    input logic [KEPT_N-1:0] kept_abort,
+    input logic kept_engine,
+    input logic engine_busy,
+    input logic keep,
+    input logic release_ep,
+    input logic dropping_q,
+    input logic desc_take
 );
 
   default clocking cb @(posedge clk);
@@ -125,10 +135,32 @@ module az_dma_out_sva #(
   a_resp_owner :
   assert property (@(posedge clk) disable iff (!rst_n) burst_empty |-> untaken == 0 && !resp_valid);
 
+  // A kept place belongs to an endpoint the engine does not serve
+  a_kept_not_served :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_busy |-> !kept_engine);
+
+  // A place is kept only as its ring leaves the channel
+  a_keep_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n) keep |-> release_ep && packet_open_q ##1 !packet_open_q);
+
+  // An abort or a halt before the take drops the kept place
+  a_kept_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   |kept_abort |=> (kept_valid_q & $past(kept_abort)) == '0);
+
+  // A dropped place is not kept at the same time
+  a_kept_or_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) (kept_valid_q & kept_drop_q) == '0);
+
+  // No descriptor is taken while the rest of a dropped packet is released
+  a_drop_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) dropping_q |-> !desc_take);
+
 endmodule
 
 bind az_dma_out az_dma_out_sva #(
-    .AXI_ADDR_W(AXI_ADDR_W)
+    .AXI_ADDR_W(AXI_ADDR_W),
+    .KEPT_N(OUT_P2)
 ) u_az_dma_out_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -163,5 +195,14 @@ bind az_dma_out az_dma_out_sva #(
     .resp_valid(resp_valid),
     .burst_pop(burst_pop),
     .head_burst(head_burst),
-    .held_count(held_count_q)
+    .held_count(held_count_q),
+    .kept_valid_q(kept_valid_q),
+    .kept_drop_q(kept_drop_q),
+    .kept_abort(({{(OUT_P2 - 1) {1'b0}}, kept_halt} << chan_index) | (OUT_P2)'(abort_ring)),
+    .kept_engine(kept_valid_q[ep_q[OUT_IDX_W-1:0]]),
+    .engine_busy(packet_open_q || issue_state_q != ISSUE_IDLE),
+    .keep(keep),
+    .release_ep(release_ep),
+    .dropping_q(dropping_q),
+    .desc_take(desc_take)
 );

@@ -243,6 +243,10 @@ module az_dma_desc_chan #(
         hand_over |
         ((park_in | park_out | park_full | park_wait) & ~flushing_q & ~abort_q));
 
+  // Stop the engine for a halted OUT ring with nothing in flight, so it drops
+  // the ring's packet left open between descriptors or kept for it
+  wire out_halt_drop = (CHANNEL == 1) & active_q & flushing_q & quiet;
+
   // Fence stream IN rings, and clear the fence once the stream module holds the ring for
   // another reason than its limit of held completions
   wire [15:0] stream_held = ring_hold[16*CHANNEL+:16] & ~stream_full;
@@ -418,7 +422,7 @@ module az_dma_desc_chan #(
   assign desc_addr = entry_addr[head];
   assign desc_len = entry_len[head];
   assign desc_eot = entry_eot[head];
-  assign abort = abort_q | drop_q;
+  assign abort = abort_q | drop_q | out_halt_drop;
   assign release_ep = release_now;
   assign park = release_now & (park_out | park_wait);
   assign park_ioc = entry_ioc[oldest];

@@ -199,9 +199,12 @@ module az_dma_out #(
   reg [OUT_IDX_W-1:0] kept_drop_index;
   wire drained;
   wire keep;
-  wire kept_drop_start = (issue_state_q == ISSUE_IDLE) & drained & ~dropping_q & (|kept_drop_q);
+  // Hold takes off between packets until a dropped kept packet is released
+  wire drop_waiting = |kept_drop_q;
+  wire kept_drop_start = (issue_state_q == ISSUE_IDLE) & drained & ~dropping_q & drop_waiting;
 
-  wire take = (issue_state_q == ISSUE_IDLE) & desc_valid & ~stop & ~dropping_q & ~kept_drop_start;
+  wire take = (issue_state_q == ISSUE_IDLE) & desc_valid & ~stop & ~dropping_q &
+      ~(drop_waiting & ~packet_open_q);
 
   // Descriptors put aside while their ring waits for the host
   reg [OUT_P2-1:0] park_valid_q;
@@ -775,9 +778,11 @@ module az_dma_out #(
     end
   end
 
-  // Kept places, dropped by an abort of their ring
+  // Kept places, dropped by an abort of their ring or a halt before the take
   // A kept packet of an enabled endpoint is released from the buffer, while a
   // disable has emptied the endpoint already.
+  wire [OUT_IDX_W-1:0] chan_index = desc_ep[OUT_IDX_W-1:0];
+  wire kept_halt = abort_ep & (issue_state_q == ISSUE_IDLE) & kept_valid_q[chan_index];
   integer kept_ep;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -789,10 +794,10 @@ module az_dma_out #(
     end else begin
       ep_fresh_q <= kept_take;
       for (kept_ep = 0; kept_ep < OUT_N; kept_ep = kept_ep + 1) begin
-        if (abort_ring[kept_ep]) begin
+        if (abort_ring[kept_ep] || (kept_halt && chan_index == kept_ep[OUT_IDX_W-1:0])) begin
           kept_valid_q[kept_ep] <= 1'b0;
-          if ((kept_valid_q[kept_ep] || (keep && park_index == kept_ep[OUT_IDX_W-1:0])) &&
-              cfg_all[32*kept_ep]) begin
+          if (((kept_valid_q[kept_ep] && !(kept_take && take_index == kept_ep[OUT_IDX_W-1:0])) ||
+               (keep && park_index == kept_ep[OUT_IDX_W-1:0])) && cfg_all[32*kept_ep]) begin
             kept_drop_q[kept_ep] <= 1'b1;
           end
         end else if (kept_take && take_index == kept_ep[OUT_IDX_W-1:0]) begin

@@ -3102,6 +3102,47 @@ module tb_dma;
     check_out_bytes(next_1.addr, packet_2, 0, 300, {what, ", next packet"});
   endtask
 
+  // A fetch error of OUT 1's next descriptor while its place is kept halts the ring with no status
+  // write and drops the place, so the rest of the packet is released unwritten
+  task automatic test_out_mid_fetch_error();
+    desc_t next_1;
+    byte packet_1[$], packet_2[$];
+    int index_1 = producer[1][1];
+    longint start;
+    string what = "fetch error of an OUT ring waiting inside a packet";
+    $display("tb_dma: %s", what);
+    start_out1_mid(HIGH + 64'h8_0003, packet_1, what);
+
+    next_1.addr = HIGH + 64'hA_0007; next_1.len = 1000; next_1.ioc = 1; next_1.eot = 0;
+    for (int n = 0; n < 600; n++) mem[mem_index(next_1.addr+n)] = 8'hA5;
+    err_lo = desc_address(1, 1, index_1 + 1);
+    err_hi = err_lo + 8;
+    post(1, 1, next_1);
+    start = cycle;
+    while (halt(1, 1)[0] !== 1'b1 && cycle - start < 20000) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    err_lo = -1;
+    err_hi = -1;
+    if (halt(1, 1) !== 4'b0011) fail($sformatf("%s: halt 0x%x, expected cause 1", what, halt(1, 1)));
+    if (consumer(1, 1) != ((index_1 + 1) & 16'hFFFF))
+      fail($sformatf("%s: CONSUMER %0d, expected %0d", what, consumer(1, 1), index_1 + 1));
+    if (status_of(1, 1, index_1 + 1) !== 32'd0)
+      fail($sformatf("%s: status 0x%08x written", what, status_of(1, 1, index_1 + 1)));
+    if (out_queue[1].size() != 0) fail($sformatf("%s: the packet's rest was not released", what));
+    check_out_bytes(next_1.addr, packet_1, 0, 0, {what, ", buffer untouched"});
+
+    // Resume from CONSUMER with a new packet, which starts at the first byte
+    for (int n = 0; n < 300; n++) packet_2.push_back(8'($urandom));
+    out_queue[1].push_back(packet_2);
+    producer[1][1] = consumer(1, 1);
+    post(1, 1, next_1, 0);
+    command(1, 1, 5'b00010);
+    doorbell(1, 1, producer[1][1]);
+    wait_consumer(1, 1, index_1 + 2, {what, ", resume"});
+    check_status(1, 1, index_1 + 1, 2, 300, {what, ", resume"});
+    check_out_bytes(next_1.addr, packet_2, 0, 300, {what, ", resume"});
+  endtask
+
   string test_name;
 
   initial begin
@@ -3174,6 +3215,7 @@ module tb_dma;
       "out_park_halt": test_out_park_halt();
       "out_mid_packet": test_out_mid_packet();
       "out_mid_abort": test_out_mid_abort();
+      "out_mid_fetch_error": test_out_mid_fetch_error();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
