@@ -60,6 +60,18 @@ continues where it stopped. An abort of the ring, clearing ``CFG.ENABLE``, a
 hot or warm reset and a link down drop the kept place with the packet, and
 they do not halt a ring that has no descriptor queued.
 
+An OUT ring that waits for software does not hold its channel either. When a
+packet runs past the ring's last descriptor, so that every descriptor you
+queued is complete, the channel gives the ring up in the middle of the
+packet. It does the same at the end of a descriptor inside a packet when its
+turn is over and another OUT ring has work. The rest of the packet stays in the
+OUT buffer, and the DMA keeps the place in the packet for each OUT endpoint.
+When the ring next gets the channel, the packet continues at the first byte of
+its next descriptor. An abort of the ring, clearing ``CFG.ENABLE``, a hot or
+warm reset, a link down and every halt of the ring drop the kept place, and the
+rest of the packet is never written (Abort). An abort does not halt a ring that
+has no descriptor queued.
+
 An OUT ring whose descriptor in progress waits for the host's next packet
 gives up the OUT channel when another OUT ring has a packet to move. The DMA
 keeps the descriptor's place (the next byte address, the bytes left and the
