@@ -141,7 +141,8 @@ module az_dma_out_sva #(
 
   // A place is kept only as its ring leaves the channel
   a_keep_at_release :
-  assert property (@(posedge clk) disable iff (!rst_n) keep |-> release_ep && packet_open_q ##1 !packet_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   keep |-> release_ep && packet_open_q ##1 !packet_open_q);
 
   // An abort or a halt before the take drops the kept place
   a_kept_dropped :

@@ -244,8 +244,14 @@ module az_dma_desc_chan #(
         ((park_in | park_out | park_full | park_wait) & ~flushing_q & ~abort_q));
 
   // Stop the engine for a halted OUT ring with nothing in flight, so it drops
-  // the ring's packet left open between descriptors or kept for it
-  wire out_halt_drop = (CHANNEL == 1) & active_q & flushing_q & quiet;
+  // the ring's packet left open between descriptors or kept for it. The flop
+  // stays on in the cycle after the release, which drops a place kept at the
+  // release itself.
+  reg out_halt_drop_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_halt_drop_q <= 1'b0;
+    else out_halt_drop_q <= (CHANNEL == 1) & active_q & flushing_q & quiet;
+  end
 
   // Fence stream IN rings, and clear the fence once the stream module holds the ring for
   // another reason than its limit of held completions
@@ -422,7 +428,7 @@ module az_dma_desc_chan #(
   assign desc_addr = entry_addr[head];
   assign desc_len = entry_len[head];
   assign desc_eot = entry_eot[head];
-  assign abort = abort_q | drop_q | out_halt_drop;
+  assign abort = abort_q | drop_q | out_halt_drop_q;
   assign release_ep = release_now;
   assign park = release_now & (park_out | park_wait);
   assign park_ioc = entry_ioc[oldest];

@@ -787,10 +787,10 @@ module az_dma_out #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kept_valid_q <= {OUT_P2{1'b0}};
-      kept_drop_q <= {OUT_P2{1'b0}};
-      dropping_q <= 1'b0;
-      drop_send_q <= 1'b0;
-      ep_fresh_q <= 1'b0;
+      kept_drop_q  <= {OUT_P2{1'b0}};
+      dropping_q   <= 1'b0;
+      drop_send_q  <= 1'b0;
+      ep_fresh_q   <= 1'b0;
     end else begin
       ep_fresh_q <= kept_take;
       for (kept_ep = 0; kept_ep < OUT_N; kept_ep = kept_ep + 1) begin
@@ -822,8 +822,8 @@ module az_dma_out #(
 
   always @(posedge clk) begin
     if (keep) begin
-      kept_off_q[park_index] <= packet_off_q;
-      kept_left_q[park_index] <= packet_left_q;
+      kept_off_q[park_index]   <= packet_off_q;
+      kept_left_q[park_index]  <= packet_left_q;
       kept_short_q[park_index] <= packet_short_q;
     end
   end

@@ -2997,13 +2997,14 @@ module tb_dma;
     end
   endtask
 
-  // Start a short packet of 1,000 bytes on OUT 1 with one 500-byte descriptor, which completes
-  // with success and leaves OUT 1 waiting for software inside the packet
-  task automatic start_out1_mid(input longint addr, output byte packet[$], input string what);
+  // Start a packet on OUT 1 with one 500-byte descriptor, which completes with success and
+  // leaves OUT 1 waiting for software inside the packet
+  task automatic start_out1_mid(input longint addr, input int len, output byte packet[$],
+                                input string what);
     desc_t first;
     int index_1 = producer[1][1];
     packet = {};
-    for (int n = 0; n < 1000; n++) packet.push_back(8'($urandom));
+    for (int n = 0; n < len; n++) packet.push_back(8'($urandom));
     for (int n = 0; n < 600; n++) mem[mem_index(addr+n)] = 8'hA5;
     out_queue[1].push_back(packet);
     first.addr = addr; first.len = 500; first.ioc = 1; first.eot = 0;
@@ -3032,16 +3033,17 @@ module tb_dma;
     if (mem[mem_index(addr+count)] !== 8'hA5) fail($sformatf("%s: buffer written past its data", what));
   endtask
 
-  // OUT 1 waits for software inside a packet, so OUT 3 is served in the meantime, and the packet
-  // continues into OUT 1's next descriptor from the byte where it stopped
+  // OUT 1 waits for software inside a 1,024-byte packet, so OUT 3 is served in the meantime, and
+  // the packet continues into OUT 1's next descriptor from the byte where it stopped. A short
+  // packet of 10 bytes then completes that descriptor.
   task automatic test_out_mid_packet();
     desc_t next_1, only_3;
-    byte packet_1[$], packet_3[$];
+    byte packet_1[$], packet_3[$], short_1[$], expected[$];
     int index_1 = producer[1][1], index_3 = producer[1][3];
     longint start;
     string what = "OUT ring waiting inside a packet";
     $display("tb_dma: %s", what);
-    start_out1_mid(HIGH + 64'h8_0003, packet_1, what);
+    start_out1_mid(HIGH + 64'h8_0003, 1024, packet_1, what);
 
     // Serve OUT 3 while OUT 1 waits
     for (int n = 0; n < 100; n++) packet_3.push_back(8'($urandom));
@@ -3064,11 +3066,16 @@ module tb_dma;
     next_1.addr = HIGH + 64'hA_0007; next_1.len = 1000; next_1.ioc = 1; next_1.eot = 0;
     for (int n = 0; n < 600; n++) mem[mem_index(next_1.addr+n)] = 8'hA5;
     post(1, 1, next_1);
-    wait_consumer(1, 1, index_1 + 2, {what, ", OUT 1 next"});
-    check_status(1, 1, index_1 + 1, 2, 500, {what, ", OUT 1 next"});
-    check_out_bytes(next_1.addr, packet_1, 500, 500, {what, ", OUT 1 next"});
-    repeat (200) @(posedge clk);
+    start = cycle;
+    while (out_queue[1].size() != 0 && cycle - start < 20000) @(posedge clk);
     if (out_queue[1].size() != 0) fail($sformatf("%s: OUT 1's packet not released", what));
+    for (int n = 0; n < 10; n++) short_1.push_back(8'($urandom));
+    out_queue[1].push_back(short_1);
+    wait_consumer(1, 1, index_1 + 2, {what, ", OUT 1 next"});
+    check_status(1, 1, index_1 + 1, 2, 534, {what, ", OUT 1 next"});
+    for (int n = 500; n < 1024; n++) expected.push_back(packet_1[n]);
+    expected = {expected, short_1};
+    check_out_bytes(next_1.addr, expected, 0, 534, {what, ", OUT 1 next"});
   endtask
 
   // An abort of OUT 1 while it waits inside a packet releases the packet's rest unwritten, and
@@ -3080,7 +3087,7 @@ module tb_dma;
     longint start;
     string what = "abort of an OUT ring waiting inside a packet";
     $display("tb_dma: %s", what);
-    start_out1_mid(HIGH + 64'h8_0003, packet_1, what);
+    start_out1_mid(HIGH + 64'h8_0003, 1000, packet_1, what);
 
     command(1, 1, 5'b00001);
     start = cycle;
@@ -3111,7 +3118,7 @@ module tb_dma;
     longint start;
     string what = "fetch error of an OUT ring waiting inside a packet";
     $display("tb_dma: %s", what);
-    start_out1_mid(HIGH + 64'h8_0003, packet_1, what);
+    start_out1_mid(HIGH + 64'h8_0003, 1000, packet_1, what);
 
     next_1.addr = HIGH + 64'hA_0007; next_1.len = 1000; next_1.ioc = 1; next_1.eot = 0;
     for (int n = 0; n < 600; n++) mem[mem_index(next_1.addr+n)] = 8'hA5;
