@@ -3150,6 +3150,39 @@ module tb_dma;
     check_out_bytes(next_1.addr, packet_2, 0, 300, {what, ", resume"});
   endtask
 
+  // Clearing CFG.ENABLE of OUT 1 while its place is kept drops the place, and the packet that
+  // arrives after the enable is left in the buffer and lands whole in the next descriptor
+  task automatic test_out_mid_disable();
+    desc_t next_1;
+    byte packet_1[$], packet_2[$];
+    int index_1 = producer[1][1];
+    string what = "disable of an OUT ring waiting inside a packet";
+    $display("tb_dma: %s", what);
+    out_disable_model = 1;
+    start_out1_mid(HIGH + 64'h8_0003, 1000, packet_1, what);
+
+    @(negedge clk);
+    out_cfg[32*1] = 1'b0;
+    repeat (20) @(negedge clk);
+    out_cfg[32*1] = 1'b1;
+    // Let the buffer model see the enable before the packet arrives
+    repeat (2) @(posedge clk);
+    for (int n = 0; n < 300; n++) packet_2.push_back(8'($urandom));
+    out_queue[1].push_back(packet_2);
+    repeat (500) @(posedge clk);
+    if (out_queue[1].size() != 1)
+      fail($sformatf("%s: %0d OUT packets held, expected the new one", what, out_queue[1].size()));
+    if (halt(1, 1) !== 4'b0000)
+      fail($sformatf("%s: halt 0x%x on a ring with no descriptor queued", what, halt(1, 1)));
+
+    next_1.addr = HIGH + 64'hA_0007; next_1.len = 1000; next_1.ioc = 1; next_1.eot = 0;
+    for (int n = 0; n < 600; n++) mem[mem_index(next_1.addr+n)] = 8'hA5;
+    post(1, 1, next_1);
+    wait_consumer(1, 1, index_1 + 2, {what, ", next packet"});
+    check_status(1, 1, index_1 + 1, 2, 300, {what, ", next packet"});
+    check_out_bytes(next_1.addr, packet_2, 0, 300, {what, ", next packet"});
+  endtask
+
   string test_name;
 
   initial begin
@@ -3223,6 +3256,7 @@ module tb_dma;
       "out_mid_packet": test_out_mid_packet();
       "out_mid_abort": test_out_mid_abort();
       "out_mid_fetch_error": test_out_mid_fetch_error();
+      "out_mid_disable": test_out_mid_disable();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
