@@ -3075,6 +3075,192 @@ module tb_dma;
     end
   endtask
 
+  // Start a packet on OUT 1 with one 500-byte descriptor, which completes with success and
+  // leaves OUT 1 waiting for software inside the packet
+  task automatic start_out1_mid(input longint addr, input int len, output byte packet[$],
+                                input string what);
+    desc_t first;
+    int index_1 = producer[1][1];
+    packet = {};
+    for (int n = 0; n < len; n++) packet.push_back(8'($urandom));
+    for (int n = 0; n < 600; n++) mem[mem_index(addr+n)] = 8'hA5;
+    out_queue[1].push_back(packet);
+    first.addr = addr; first.len = 500; first.ioc = 1; first.eot = 0;
+    post(1, 1, first);
+    wait_consumer(1, 1, index_1 + 1, what);
+    check_status(1, 1, index_1, 1, 500, what);
+    for (int n = 0; n < 500; n++)
+    if (mem[mem_index(addr+n)] !== packet[n]) begin
+      fail($sformatf("%s: first buffer byte %0d is %02x, expected %02x", what, n,
+                     mem[mem_index(addr+n)], packet[n]));
+      break;
+    end
+    if (mem[mem_index(addr+500)] !== 8'hA5) fail($sformatf("%s: first buffer overrun", what));
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Check that a buffer holds exactly the given bytes, followed by the fill byte
+  task automatic check_out_bytes(input longint addr, input byte packet[$], input int from,
+                                 input int count, input string what);
+    for (int n = 0; n < count; n++)
+    if (mem[mem_index(addr+n)] !== packet[from+n]) begin
+      fail($sformatf("%s: byte %0d is %02x, expected %02x", what, n, mem[mem_index(addr+n)],
+                     packet[from+n]));
+      break;
+    end
+    if (mem[mem_index(addr+count)] !== 8'hA5) fail($sformatf("%s: buffer written past its data", what));
+  endtask
+
+  // OUT 1 waits for software inside a 1,024-byte packet, so OUT 3 is served in the meantime, and
+  // the packet continues into OUT 1's next descriptor from the byte where it stopped. A short
+  // packet of 10 bytes then completes that descriptor.
+  task automatic test_out_mid_packet();
+    desc_t next_1, only_3;
+    byte packet_1[$], packet_3[$], short_1[$], expected[$];
+    int index_1 = producer[1][1], index_3 = producer[1][3];
+    longint start;
+    string what = "OUT ring waiting inside a packet";
+    $display("tb_dma: %s", what);
+    start_out1_mid(HIGH + 64'h8_0003, 1024, packet_1, what);
+
+    // Serve OUT 3 while OUT 1 waits
+    for (int n = 0; n < 100; n++) packet_3.push_back(8'($urandom));
+    only_3.addr = HIGH + 64'h9_0005; only_3.len = 2000; only_3.ioc = 1; only_3.eot = 0;
+    for (int n = 0; n < 200; n++) mem[mem_index(only_3.addr+n)] = 8'hA5;
+    out_queue[3].push_back(packet_3);
+    post(1, 3, only_3);
+    start = cycle;
+    while (consumer(1, 3) != ((index_3 + 1) & 16'hFFFF) && cycle - start < 20000) @(posedge clk);
+    $display("tb_dma: OUT 3 served after %0d cycles", cycle - start);
+    if (consumer(1, 3) != ((index_3 + 1) & 16'hFFFF))
+      fail($sformatf("%s: OUT 3 not served within 20,000 cycles", what));
+    check_status(1, 3, index_3, 2, 100, {what, ", OUT 3"});
+    check_out_bytes(only_3.addr, packet_3, 0, 100, {what, ", OUT 3"});
+    if (consumer(1, 1) != ((index_1 + 1) & 16'hFFFF))
+      fail($sformatf("%s: OUT 1 CONSUMER moved without a descriptor", what));
+    if (out_queue[1].size() != 1) fail($sformatf("%s: OUT 1's packet left the buffer", what));
+
+    // Continue the packet into OUT 1's next descriptor
+    next_1.addr = HIGH + 64'hA_0007; next_1.len = 1000; next_1.ioc = 1; next_1.eot = 0;
+    for (int n = 0; n < 600; n++) mem[mem_index(next_1.addr+n)] = 8'hA5;
+    post(1, 1, next_1);
+    start = cycle;
+    while (out_queue[1].size() != 0 && cycle - start < 20000) @(posedge clk);
+    if (out_queue[1].size() != 0) fail($sformatf("%s: OUT 1's packet not released", what));
+    for (int n = 0; n < 10; n++) short_1.push_back(8'($urandom));
+    out_queue[1].push_back(short_1);
+    wait_consumer(1, 1, index_1 + 2, {what, ", OUT 1 next"});
+    check_status(1, 1, index_1 + 1, 2, 534, {what, ", OUT 1 next"});
+    for (int n = 500; n < 1024; n++) expected.push_back(packet_1[n]);
+    expected = {expected, short_1};
+    check_out_bytes(next_1.addr, expected, 0, 534, {what, ", OUT 1 next"});
+  endtask
+
+  // An abort of OUT 1 while it waits inside a packet releases the packet's rest unwritten, and
+  // the next packet starts at the first byte of the next descriptor
+  task automatic test_out_mid_abort();
+    desc_t next_1;
+    byte packet_1[$], packet_2[$];
+    int index_1 = producer[1][1];
+    longint start;
+    string what = "abort of an OUT ring waiting inside a packet";
+    $display("tb_dma: %s", what);
+    start_out1_mid(HIGH + 64'h8_0003, 1000, packet_1, what);
+
+    command(1, 1, 5'b00001);
+    start = cycle;
+    while (out_queue[1].size() != 0 && cycle - start < 5000) @(posedge clk);
+    if (out_queue[1].size() != 0) fail($sformatf("%s: the packet's rest was not released", what));
+    repeat (500) @(posedge clk);
+    if (halt(1, 1) !== 4'b0000)
+      fail($sformatf("%s: halt 0x%x on a ring with no descriptor queued", what, halt(1, 1)));
+    if (consumer(1, 1) != ((index_1 + 1) & 16'hFFFF))
+      fail($sformatf("%s: CONSUMER moved without a descriptor", what));
+
+    for (int n = 0; n < 300; n++) packet_2.push_back(8'($urandom));
+    out_queue[1].push_back(packet_2);
+    next_1.addr = HIGH + 64'hA_0007; next_1.len = 1000; next_1.ioc = 1; next_1.eot = 0;
+    for (int n = 0; n < 600; n++) mem[mem_index(next_1.addr+n)] = 8'hA5;
+    post(1, 1, next_1);
+    wait_consumer(1, 1, index_1 + 2, {what, ", next packet"});
+    check_status(1, 1, index_1 + 1, 2, 300, {what, ", next packet"});
+    check_out_bytes(next_1.addr, packet_2, 0, 300, {what, ", next packet"});
+  endtask
+
+  // A fetch error of OUT 1's next descriptor while its place is kept halts the ring with no status
+  // write and drops the place, so the rest of the packet is released unwritten
+  task automatic test_out_mid_fetch_error();
+    desc_t next_1;
+    byte packet_1[$], packet_2[$];
+    int index_1 = producer[1][1];
+    longint start;
+    string what = "fetch error of an OUT ring waiting inside a packet";
+    $display("tb_dma: %s", what);
+    start_out1_mid(HIGH + 64'h8_0003, 1000, packet_1, what);
+
+    next_1.addr = HIGH + 64'hA_0007; next_1.len = 1000; next_1.ioc = 1; next_1.eot = 0;
+    for (int n = 0; n < 600; n++) mem[mem_index(next_1.addr+n)] = 8'hA5;
+    err_lo = desc_address(1, 1, index_1 + 1);
+    err_hi = err_lo + 8;
+    post(1, 1, next_1);
+    start = cycle;
+    while (halt(1, 1)[0] !== 1'b1 && cycle - start < 20000) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    err_lo = -1;
+    err_hi = -1;
+    if (halt(1, 1) !== 4'b0011) fail($sformatf("%s: halt 0x%x, expected cause 1", what, halt(1, 1)));
+    if (consumer(1, 1) != ((index_1 + 1) & 16'hFFFF))
+      fail($sformatf("%s: CONSUMER %0d, expected %0d", what, consumer(1, 1), index_1 + 1));
+    if (status_of(1, 1, index_1 + 1) !== 32'd0)
+      fail($sformatf("%s: status 0x%08x written", what, status_of(1, 1, index_1 + 1)));
+    if (out_queue[1].size() != 0) fail($sformatf("%s: the packet's rest was not released", what));
+    check_out_bytes(next_1.addr, packet_1, 0, 0, {what, ", buffer untouched"});
+
+    // Resume from CONSUMER with a new packet, which starts at the first byte
+    for (int n = 0; n < 300; n++) packet_2.push_back(8'($urandom));
+    out_queue[1].push_back(packet_2);
+    producer[1][1] = consumer(1, 1);
+    post(1, 1, next_1, 0);
+    command(1, 1, 5'b00010);
+    doorbell(1, 1, producer[1][1]);
+    wait_consumer(1, 1, index_1 + 2, {what, ", resume"});
+    check_status(1, 1, index_1 + 1, 2, 300, {what, ", resume"});
+    check_out_bytes(next_1.addr, packet_2, 0, 300, {what, ", resume"});
+  endtask
+
+  // Clearing CFG.ENABLE of OUT 1 while its place is kept drops the place, and the packet that
+  // arrives after the enable is left in the buffer and lands whole in the next descriptor
+  task automatic test_out_mid_disable();
+    desc_t next_1;
+    byte packet_1[$], packet_2[$];
+    int index_1 = producer[1][1];
+    string what = "disable of an OUT ring waiting inside a packet";
+    $display("tb_dma: %s", what);
+    out_disable_model = 1;
+    start_out1_mid(HIGH + 64'h8_0003, 1000, packet_1, what);
+
+    @(negedge clk);
+    out_cfg[32*1] = 1'b0;
+    repeat (20) @(negedge clk);
+    out_cfg[32*1] = 1'b1;
+    // Let the buffer model see the enable before the packet arrives
+    repeat (2) @(posedge clk);
+    for (int n = 0; n < 300; n++) packet_2.push_back(8'($urandom));
+    out_queue[1].push_back(packet_2);
+    repeat (500) @(posedge clk);
+    if (out_queue[1].size() != 1)
+      fail($sformatf("%s: %0d OUT packets held, expected the new one", what, out_queue[1].size()));
+    if (halt(1, 1) !== 4'b0000)
+      fail($sformatf("%s: halt 0x%x on a ring with no descriptor queued", what, halt(1, 1)));
+
+    next_1.addr = HIGH + 64'hA_0007; next_1.len = 1000; next_1.ioc = 1; next_1.eot = 0;
+    for (int n = 0; n < 600; n++) mem[mem_index(next_1.addr+n)] = 8'hA5;
+    post(1, 1, next_1);
+    wait_consumer(1, 1, index_1 + 2, {what, ", next packet"});
+    check_status(1, 1, index_1 + 1, 2, 300, {what, ", next packet"});
+    check_out_bytes(next_1.addr, packet_2, 0, 300, {what, ", next packet"});
+  endtask
+
   string test_name;
 
   initial begin
@@ -3148,6 +3334,10 @@ module tb_dma;
       "kept_fetch_error": kept_halt(0);
       "kept_malformed": kept_halt(1);
       "kept_write_error": kept_halt(2);
+      "out_mid_packet": test_out_mid_packet();
+      "out_mid_abort": test_out_mid_abort();
+      "out_mid_fetch_error": test_out_mid_fetch_error();
+      "out_mid_disable": test_out_mid_disable();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
