@@ -27,6 +27,13 @@ but it does not halt them. The descriptors in progress complete with the
 aborted code and the bytes moved, and the DMA then writes the aborted code
 with length 0 into every other descriptor queued before the SETUP, one at a
 time after the channels' own completions, before it serves the ring again.
+The SETUP ends the halt of the previous control transfer too. If
+``STATUS.HALTED`` of an EP0 ring reads 1 when the SETUP is stored, the SETUP
+clears that halt in the same cycle as ``CMD.CLEAR_HALT`` would, so HALTED and
+``HALT_CAUSE`` read 0 before ``CONSUMER`` moves, and the queued descriptors
+are then written as on a ring that was not halted. A halt that does not show
+yet when the SETUP arrives stays set, and it shows once those descriptors are
+written.
 
 An endpoint is served only while its ``CFG.ENABLE`` bit is set and its ring is
 not halted. An IN ring is served when its fill slot in the IN buffer is free,
@@ -233,8 +240,9 @@ link reset.
 ``STATUS.HALTED`` is set only when the ring has left its channel and the status
 of every completed descriptor is in memory, including a parked descriptor that
 the halt completes, after an abort and after an error alike. Once HALTED reads
-1, ``CONSUMER`` does not move until you clear the halt, so you can reuse the
-ring from ``CONSUMER`` at once.
+1, ``CONSUMER`` does not move until you clear the halt, or on EP0 until a new
+SETUP clears it (Rings and doorbells), so you can reuse the ring from
+``CONSUMER`` at once.
 
 Errors
 ------

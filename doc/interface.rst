@@ -474,9 +474,10 @@ SETUP (up to the producer index when the SETUP is stored, a doorbell taken in
 that cycle included) completes with code 3 (aborted). A descriptor in progress
 gets the bytes it has moved and its IOC is honoured, and the others get length
 0 and raise no completion interrupt. CONSUMER moves past them and the rings
-are not halted. You can queue the new data stage, with a doorbell that carries
-the new tag, at any time, and the DMA starts it once the old descriptors have
-completed. Do not reuse the buffers of the old descriptors before CONSUMER has
+are not halted. A halt of an EP0 ring that STATUS.HALTED shows is cleared by
+the SETUP (DMA, Rings and doorbells). You can queue the new data stage, with a
+doorbell that carries the new tag, at any time, and the DMA starts it once the
+old descriptors have completed. Do not reuse the buffers of the old descriptors before CONSUMER has
 passed them.
 
 ======= ========== ================================================================

@@ -208,6 +208,13 @@ module az_dma_desc_sva (
     else $error("OUT %0d kept its parked place a cycle into a halt", ep);
   end
 
+  // Check that CONSUMER holds while HALTED shows
+  for (genvar ring = 0; ring < 32; ring++) begin : g_halt_consumer
+    assert property (disable iff (!rst_n)
+        halt_shown[ring] |=> consumer_all[16*ring+:16] == $past(consumer_all[16*ring+:16]))
+    else $error("ring %0d moved CONSUMER while its halt showed", ring);
+  end
+
   // Check that CONSUMER never passes the completed index
   assert property (disable iff (!rst_n) wb_resp_valid |-> resp_consumer != resp_dequeue)
   else $error("CONSUMER passed the completed descriptors");

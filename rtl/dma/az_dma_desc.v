@@ -697,6 +697,7 @@ module az_dma_desc #(
       .ring_enabled(ring_enabled),
       .abort_request(abort_request),
       .clear_halt_ring(clear_halt_ring),
+      .ctl_setup_valid(ctl_setup_valid),
       .ring_retiring(ring_retiring),
       // Hold the halt back from the cycle it starts, a cycle before the parked flags show it
       .park_abort({park_abort_q | out_halt_parked, in_park_abort_q | (in_parked & halted_q[15:0])}),

@@ -12,6 +12,7 @@ module az_dma_desc_index #(
     input wire [31:0] ring_enabled,
     input wire [31:0] abort_request,
     input wire [31:0] clear_halt_ring,
+    input wire ctl_setup_valid,
     input wire [31:0] ring_retiring,
     input wire [31:0] park_abort,
     input wire reg_doorbell_valid,
@@ -122,6 +123,15 @@ module az_dma_desc_index #(
     end
   endfunction
 
+  // A new SETUP clears a shown halt of the EP0 rings as CMD.CLEAR_HALT does
+  reg [RINGS-1:0] halt_clear;
+  always @(*) begin
+    for (scan = 0; scan < RINGS; scan = scan + 1) begin
+      halt_clear[scan] = (clear_halt_ring[scan] && !park_abort[scan] && !ring_retiring[scan]) ||
+          (ctl_setup_valid && scan[3:0] == 4'd0 && halt_shown_q[scan]);
+    end
+  end
+
   // Ring has descriptors to serve
   always @(*) begin
     for (scan = 0; scan < RINGS; scan = scan + 1) begin
@@ -164,8 +174,7 @@ module az_dma_desc_index #(
       if (resp_valid) consumer_q[resp_ring] <= consumer_q[resp_ring] + 16'd1;
 
       for (scan = 0; scan < RINGS; scan = scan + 1) begin
-        if (clear_halt_ring[scan] && !park_abort[scan] &&
-            !ring_retiring[scan]) begin
+        if (halt_clear[scan]) begin
           halted_q[scan] <= 1'b0;
           cause_q[scan]  <= HALT_NONE;
         end
@@ -281,7 +290,7 @@ module az_dma_desc_index #(
       halt_shown_q <= {RINGS{1'b0}};
     end else begin
       for (scan = 0; scan < RINGS; scan = scan + 1) begin
-        if (!halted_q[scan]) begin
+        if (!halted_q[scan] || halt_clear[scan]) begin
           halt_shown_q[scan] <= 1'b0;
         end else if (!(chan_active[scan/16] && chan_ep[scan/16] == scan[3:0]) &&
                      dequeue_q[scan] == consumer_q[scan] && !resp_valid &&

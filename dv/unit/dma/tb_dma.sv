@@ -2997,6 +2997,70 @@ module tb_dma;
     end
   endtask
 
+  // A new SETUP on an EP0 IN ring whose read error halt shows: the halt clears
+  // before CONSUMER moves, and the queued descriptors are retired as aborted
+  task automatic test_ep0_halt_setup();
+    desc_t d;
+    byte data[$];
+    int first = producer[0][0];
+    int at_halt;
+    int fell_at = -1;
+    longint start;
+    $display("tb_dma: SETUP on an EP0 IN ring halted by a read error");
+    setup_ring(0, 0, HIGH + 64'h5000, 3, 512);
+    first = producer[0][0];
+    repeat (4) @(posedge clk);
+    for (int k = 0; k < 3; k++) begin
+      d.addr = HIGH + 64'h6_0000 + 64'h1000 * k; d.len = 300; d.eot = 1; d.ioc = 1;
+      random_buffer(d.addr, d.len, data);
+      if (k == 0) begin err_lo = d.addr + 8; err_hi = err_lo + 1; end
+      post(0, 0, d, 0);
+    end
+    doorbell(0, 0, producer[0][0]);
+    start = cycle;
+    while (halt(0, 0) !== 4'b0011 && cycle - start < 20000) @(posedge clk);
+    err_lo = -1; err_hi = -1;
+    repeat (2000) @(posedge clk);
+    at_halt = consumer(0, 0);
+    $display("tb_dma: EP0 IN halt 0x%x, CONSUMER %0d", halt(0, 0), at_halt);
+    if (halt(0, 0) !== 4'b0011) fail($sformatf("EP0 halt: halt 0x%x, expected cause 1", halt(0, 0)));
+    if (((at_halt - first - 1) & 16'hFFFF) != 0)
+      fail($sformatf("EP0 halt: CONSUMER %0d at the halt, expected %0d", at_halt, first + 1));
+    check_status(0, 0, first, 5, -1, "EP0 halt");
+
+    // Store a new SETUP and watch the halt fall before CONSUMER moves
+    @(posedge clk);
+    setup_valid <= 1;
+    @(posedge clk);
+    setup_valid <= 0;
+    start = cycle;
+    while (cycle - start < 5000) begin
+      @(posedge clk);
+      if (halt(0, 0)[0] === 1'b1 && consumer(0, 0) != at_halt)
+        fail($sformatf("EP0 SETUP: CONSUMER moved to %0d while HALTED read 1", consumer(0, 0)));
+      if (halt(0, 0)[0] === 1'b1 && halt(0, 0) !== 4'b0011)
+        fail($sformatf("EP0 SETUP: halt 0x%x while HALTED read 1", halt(0, 0)));
+      if (halt(0, 0) === 4'd0 && fell_at < 0) fell_at = int'(cycle - start);
+      if (((consumer(0, 0) - first - 3) & 16'hFFFF) == 0 && fell_at >= 0) break;
+    end
+    $display("tb_dma: EP0 SETUP, halt fell at +%0d, CONSUMER %0d", fell_at, consumer(0, 0));
+    if (fell_at < 0 || fell_at > 4)
+      fail($sformatf("EP0 SETUP: halt fell at +%0d, expected within 4 cycles", fell_at));
+    wait_consumer(0, 0, first + 3, "EP0 SETUP retire");
+    repeat (200) @(posedge clk);
+    if (halt(0, 0) !== 4'd0) fail($sformatf("EP0 SETUP: halt 0x%x after the retire", halt(0, 0)));
+    for (int k = 1; k < 3; k++) check_status(0, 0, first + k, 3, 0, "EP0 SETUP retire");
+
+    // Serve the new data stage
+    d.addr = HIGH + 64'h6_4000; d.len = 100; d.eot = 1; d.ioc = 1;
+    random_buffer(d.addr, d.len, data);
+    post(0, 0, d);
+    wait_consumer(0, 0, first + 4, "EP0 new data stage");
+    repeat (50) @(posedge clk);
+    check_status(0, 0, first + 3, 1, 100, "EP0 new data stage");
+    if (halt(0, 0) !== 4'd0) fail("EP0 new data stage: ring halted");
+  endtask
+
   string test_name;
 
   initial begin
@@ -3067,6 +3131,7 @@ module tb_dma;
       "halt_handback": test_halt_handback();
       "out_park_fetch_error": test_out_park_fetch_error();
       "out_park_halt": test_out_park_halt();
+      "ep0_halt_setup": test_ep0_halt_setup();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
