@@ -253,7 +253,10 @@ aborted code and halts the ring with ``HALT_CAUSE`` 1. The data of an
 erroneous read is discarded. An error response to a descriptor fetch or a
 status write-back halts the ring with ``HALT_CAUSE`` 1 without a status write
 for that descriptor, unless the fetch is that of an IN descriptor handed back
-after its start (IN transfers).
+after its start (IN transfers). It stops the ring's descriptors in progress
+as an abort does. They complete with the aborted code and the bytes moved,
+and a partly filled IN packet is dropped, so the halt shows without waiting
+for the host to read or send a packet.
 ``CONSUMER`` still moves past a descriptor whose status write-back got the
 error, and its status word is left as software wrote it. A malformed
 descriptor is completed with the descriptor error code and halts the ring with

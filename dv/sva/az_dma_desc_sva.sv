@@ -59,7 +59,9 @@ module az_dma_desc_sva (
     input logic [15:0] in_parked,
     input logic [15:0] out_parked,
     input logic [16*32-1:0] dequeue_all,
-    input logic [16*32-1:0] consumer_all
+    input logic [16*32-1:0] consumer_all,
+    input logic [31:0] error_stop,
+    input logic [1:0] chan_stopping
 );
 
   default clocking cb @(posedge clk);
@@ -213,6 +215,14 @@ module az_dma_desc_sva (
     assert property (disable iff (!rst_n)
         halt_shown[ring] |=> consumer_all[16*ring+:16] == $past(consumer_all[16*ring+:16]))
     else $error("ring %0d moved CONSUMER while its halt showed", ring);
+  end
+
+  // Check that a write-back or fetch error stops the channel that serves the ring
+  for (genvar dir = 0; dir < 2; dir++) begin : g_error_stop
+    wire [3:0] served = chan_ep_all[4*dir+:4];
+    assert property (disable iff (!rst_n)
+        chan_active[dir] && !chan_release[dir] && error_stop[16*dir+served] |=> chan_stopping[dir])
+    else $error("channel %0d kept its descriptors going after a write-back or fetch error", dir);
   end
 
   // Check that CONSUMER never passes the completed index
@@ -375,5 +385,7 @@ bind az_dma_desc az_dma_desc_sva u_az_dma_desc_sva (
       u_index.consumer_q[2],
       u_index.consumer_q[1],
       u_index.consumer_q[0]
-    })
+    }),
+    .error_stop(error_stop_q),
+    .chan_stopping({g_chan[1].u_chan.abort_q, g_chan[0].u_chan.abort_q})
 );

@@ -235,6 +235,14 @@ module az_dma_desc #(
     end
   end
 
+  // A write-back or fetch error stops the ring's descriptors in progress as an abort does
+  reg [RINGS-1:0] error_stop_q;
+  wire [1:0] chan_release;
+  // A channel that lets its ring go in that cycle has nothing in progress, and an abort there
+  // would stay set for the next ring
+  wire [RINGS-1:0] error_stop_chan = error_stop_q &
+      ~{{16{chan_release[1]}}, {16{chan_release[0]}}};
+
   wire [RINGS-1:0] ring_retiring;
   wire [RINGS-1:0] ring_wants = ring_pending & ring_enabled & ~halted_q & ~ring_retiring & ring_ready;
 
@@ -260,7 +268,6 @@ module az_dma_desc #(
   wire [23:0] chan_desc_len[0:1];
   wire [1:0] chan_desc_eot;
   wire [1:0] chan_abort;
-  wire [1:0] chan_release;
   wire out_park;
   wire out_park_ioc;
   wire [15:0] chan_dequeue_next[0:1];
@@ -414,7 +421,7 @@ module az_dma_desc #(
           .ring_ready(ring_ready),
           .ring_hold(chan_hold),
           .stream_full(stream_full_hold),
-          .abort_ring(abort_ring | {16'd0, in_rewind_all}),
+          .abort_ring(abort_ring | error_stop_chan | {16'd0, in_rewind_all}),
           .ring_retiring(ring_retiring),
           .halted(halted_q),
           .iso_in(iso_in),
@@ -502,7 +509,7 @@ module az_dma_desc #(
   assign in_desc_eot = chan_desc_eot[0];
   assign in_abort = chan_abort[0];
   assign in_release = chan_release[0];
-  assign in_abort_ring = abort_ring[IN_EPS:0];
+  assign in_abort_ring = abort_ring[IN_EPS:0] | error_stop_q[IN_EPS:0];
   assign in_done_ready = chan_inflight[0] & chan_done_take[0];
 
   assign out_desc_valid = chan_desc_valid[1];
@@ -512,7 +519,8 @@ module az_dma_desc #(
   assign out_desc_eot = chan_desc_eot[1];
   assign out_abort = chan_abort[1];
   assign out_release = chan_release[1];
-  assign out_abort_ring = abort_ring[16+OUT_EPS:16] | out_halt_parked[OUT_EPS:0];
+  assign out_abort_ring = abort_ring[16+OUT_EPS:16] | out_halt_parked[OUT_EPS:0] |
+      error_stop_q[16+OUT_EPS:16];
   assign out_done_ready = chan_inflight[1] & chan_done_take[1];
 
   assign fetch_req_valid = |chan_fetch_valid;
@@ -677,6 +685,17 @@ module az_dma_desc #(
 
   wire [4:0] resp_ring = resp_tag_q[4:0];
   wire resp_ioc = resp_tag_q[5];
+
+  // Register the error stop, off the AXI response and read data
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_stop_q <= {RINGS{1'b0}};
+    end else begin
+      error_stop_q <= ((resp_valid_q && resp_err_q) ? (32'd1 << resp_ring) : 32'd0) |
+          (chan_fetch_error[0] ? (32'd1 << {1'b0, chan_ep[0]}) : 32'd0) |
+          (chan_fetch_error[1] ? (32'd1 << {1'b1, chan_ep[1]}) : 32'd0);
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Ring indices, halts and events

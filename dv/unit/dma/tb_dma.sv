@@ -3061,6 +3061,90 @@ module tb_dma;
     if (halt(0, 0) !== 4'd0) fail("EP0 new data stage: ring halted");
   endtask
 
+  // The status write of an IN descriptor fails while the next one waits for a
+  // fill slot that the host never frees: the halt must not wait for the host
+  task automatic test_wb_error_wait();
+    desc_t d0, d1;
+    byte data0[$], data1[$];
+    int first = producer[0][1];
+    int packets = in_packets[1].size();
+    int moved;
+    int returned = errors_returned;
+    int at_halt;
+    longint start;
+    longint area = HIGH + 64'h5_0000;
+    $display("tb_dma: status write error while the next IN descriptor waits for the host");
+    host_reads_in = 0;
+    d0.addr = area + 3; d0.len = 300; d0.eot = 1; d0.ioc = 1;
+    d1.addr = area + 64'h1005; d1.len = 1024 * 5; d1.eot = 0; d1.ioc = 1;
+    random_buffer(d0.addr, d0.len, data0);
+    random_buffer(d1.addr, d1.len, data1);
+    slow_lo = desc_address(0, 1, first) + 8;
+    slow_hi = slow_lo + 8;
+    slow_ns = 5000.0;
+    slow_err = 1;
+    post(0, 1, d0, 0);
+    post(0, 1, d1, 0);
+    doorbell(0, 1, producer[0][1]);
+
+    // Wait for the error response
+    start = cycle;
+    while (errors_returned == returned && cycle - start < 20000) @(posedge clk);
+    if (errors_returned == returned) fail("status write error: no error response returned");
+    if (in_packets[1].size() - packets != in_slots)
+      fail($sformatf("status write error: %0d packets filled at the error, expected %0d",
+                     in_packets[1].size() - packets, in_slots));
+
+    // HALTED must show within a bound, with both descriptors completed
+    start = cycle;
+    while (halt(0, 1)[0] !== 1'b1 && cycle - start < 2000) @(posedge clk);
+    $display("tb_dma: status write error, halt 0x%x after %0d cycles, CONSUMER %0d", halt(0, 1),
+             cycle - start, consumer(0, 1));
+    if (halt(0, 1) !== 4'b0011)
+      fail($sformatf("status write error: halt 0x%x 2000 cycles after the error, expected 0x3",
+                     halt(0, 1)));
+    at_halt = consumer(0, 1);
+    if (((at_halt - first - 2) & 16'hFFFF) != 0)
+      fail($sformatf("status write error: CONSUMER %0d at the halt, expected %0d", at_halt,
+                     first + 2));
+    repeat (3000) @(posedge clk);
+    if (consumer(0, 1) != at_halt || halt(0, 1) !== 4'b0011)
+      fail($sformatf("status write error: CONSUMER %0d halt 0x%x after the halt showed",
+                     consumer(0, 1), halt(0, 1)));
+
+    // The first status is left as written, the second is aborted with the whole packets
+    if (status_of(0, 1, first) !== 32'd0)
+      fail($sformatf("status write error: failed status reads 0x%08x", status_of(0, 1, first)));
+    moved = 0;
+    for (int p = packets + 1; p < in_packets[1].size(); p++) begin
+      foreach (in_packets[1][p].data[n])
+        if (in_packets[1][p].data[n] !== data1[moved + n]) begin
+          fail($sformatf("status write error: packet %0d byte %0d differs", p, n));
+          break;
+        end
+      moved += in_packets[1][p].data.size();
+    end
+    if (in_packets[1].size() - packets != in_slots)
+      fail($sformatf("status write error: %0d packets after the halt, expected %0d",
+                     in_packets[1].size() - packets, in_slots));
+    check_status(0, 1, first + 1, 3, moved, "status write error");
+    slow_lo = -1;
+    slow_hi = -1;
+    slow_ns = 0.0;
+    slow_err = 0;
+
+    // Resume the ring from CONSUMER
+    host_reads_in = 1;
+    command(0, 1, 5'b00010);
+    d0.addr = area + 64'h3000; d0.len = 200; d0.eot = 1; d0.ioc = 1;
+    random_buffer(d0.addr, d0.len, data0);
+    post(0, 1, d0);
+    wait_consumer(0, 1, first + 3, "status write error, resume");
+    repeat (50) @(posedge clk);
+    check_status(0, 1, first + 2, 1, 200, "status write error, resume");
+    if (halt(0, 1) !== 4'd0) fail("status write error, resume: ring halted");
+  endtask
+
   string test_name;
 
   initial begin
@@ -3132,6 +3216,7 @@ module tb_dma;
       "out_park_fetch_error": test_out_park_fetch_error();
       "out_park_halt": test_out_park_halt();
       "ep0_halt_setup": test_ep0_halt_setup();
+      "wb_error_wait": test_wb_error_wait();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
