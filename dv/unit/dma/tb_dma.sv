@@ -3259,6 +3259,8 @@ module tb_dma;
     wait_consumer(1, 1, index_1 + 2, {what, ", next packet"});
     check_status(1, 1, index_1 + 1, 2, 300, {what, ", next packet"});
     check_out_bytes(next_1.addr, packet_2, 0, 300, {what, ", next packet"});
+  endtask
+
   // A new SETUP on an EP0 IN ring whose read error halt shows: the halt clears
   // before CONSUMER moves, and the queued descriptors are retired as aborted
   task automatic test_ep0_halt_setup();
