@@ -520,7 +520,8 @@ module az_dma_desc #(
   assign out_desc_eot = chan_desc_eot[1];
   assign out_abort = chan_abort[1];
   assign out_release = chan_release[1];
-  assign out_abort_ring = abort_ring[16+OUT_EPS:16] | out_halt_parked[OUT_EPS:0];
+  // Drop the parked place and the packet kept for an OUT ring on any halt, as on an abort
+  assign out_abort_ring = abort_ring[16+OUT_EPS:16] | halted_q[16+OUT_EPS:16];
   assign out_done_ready = chan_inflight[1] & chan_done_take[1];
 
   assign fetch_req_valid = |chan_fetch_valid;

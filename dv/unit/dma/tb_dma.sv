@@ -3228,6 +3228,54 @@ module tb_dma;
     check_out_bytes(next_1.addr, packet_2, 0, 300, {what, ", resume"});
   endtask
 
+  // A status write error of OUT 1's last descriptor that returns after the ring has left the
+  // channel with its packet kept halts the ring, drops the place and releases the packet's rest
+  task automatic test_out_mid_wb_error();
+    desc_t first, next_1;
+    byte packet_1[$], packet_2[$];
+    int index_1 = producer[1][1];
+    longint start;
+    string what = "status write error of an OUT ring waiting inside a packet";
+    $display("tb_dma: %s", what);
+    for (int n = 0; n < 1000; n++) packet_1.push_back(8'($urandom));
+    first.addr = HIGH + 64'h8_0003; first.len = 500; first.ioc = 1; first.eot = 0;
+    for (int n = 0; n < 600; n++) mem[mem_index(first.addr+n)] = 8'hA5;
+    slow_lo = desc_address(1, 1, index_1) + 8;
+    slow_hi = slow_lo + 8;
+    slow_ns = 5000.0;
+    slow_err = 1;
+    out_queue[1].push_back(packet_1);
+    post(1, 1, first);
+
+    start = cycle;
+    while (halt(1, 1)[0] !== 1'b1 && cycle - start < 40000) @(posedge clk);
+    wait_halt_settled(1, 1, what);
+    slow_lo = -1;
+    slow_hi = -1;
+    slow_ns = 0.0;
+    slow_err = 0;
+    if (halt(1, 1) !== 4'b0011) fail($sformatf("%s: halt 0x%x, expected cause 1", what, halt(1, 1)));
+    if (consumer(1, 1) != ((index_1 + 1) & 16'hFFFF))
+      fail($sformatf("%s: CONSUMER %0d, expected %0d", what, consumer(1, 1), index_1 + 1));
+    check_out_bytes(first.addr, packet_1, 0, 500, {what, ", first buffer"});
+    start = cycle;
+    while (out_queue[1].size() != 0 && cycle - start < 5000) @(posedge clk);
+    if (out_queue[1].size() != 0) fail($sformatf("%s: the packet's rest was not released", what));
+
+    // Resume from CONSUMER with a new packet, which starts at the first byte
+    for (int n = 0; n < 300; n++) packet_2.push_back(8'($urandom));
+    out_queue[1].push_back(packet_2);
+    next_1.addr = HIGH + 64'hA_0007; next_1.len = 1000; next_1.ioc = 1; next_1.eot = 0;
+    for (int n = 0; n < 600; n++) mem[mem_index(next_1.addr+n)] = 8'hA5;
+    producer[1][1] = consumer(1, 1);
+    post(1, 1, next_1, 0);
+    command(1, 1, 5'b00010);
+    doorbell(1, 1, producer[1][1]);
+    wait_consumer(1, 1, index_1 + 2, {what, ", resume"});
+    check_status(1, 1, index_1 + 1, 2, 300, {what, ", resume"});
+    check_out_bytes(next_1.addr, packet_2, 0, 300, {what, ", resume"});
+  endtask
+
   // Clearing CFG.ENABLE of OUT 1 while its place is kept drops the place, and the packet that
   // arrives after the enable is left in the buffer and lands whole in the next descriptor
   task automatic test_out_mid_disable();
@@ -3486,6 +3534,7 @@ module tb_dma;
       "out_mid_abort": test_out_mid_abort();
       "out_mid_fetch_error": test_out_mid_fetch_error();
       "out_mid_disable": test_out_mid_disable();
+      "out_mid_wb_error": test_out_mid_wb_error();
       "ep0_halt_setup": test_ep0_halt_setup();
       "wb_error_wait": test_wb_error_wait();
       default: $fatal(1, "FATAL unknown test %s", test_name);
