@@ -64,8 +64,8 @@ The DMA keeps the place in the packet for each IN endpoint: the bytes already
 in the buffer slot and the bytes still held in the byte packer. When you queue
 the next descriptor, the ring competes for the channel again and the packet
 continues where it stopped. An abort of the ring, clearing ``CFG.ENABLE``, a
-hot or warm reset and a link down drop the kept place with the packet, and
-they do not halt a ring that has no descriptor queued.
+hot or warm reset, a link down and every halt of the ring drop the kept place
+with the packet. An abort does not halt a ring that has no descriptor queued.
 
 An OUT ring that waits for software does not hold its channel either. When a
 packet runs past the ring's last descriptor, so that every descriptor you
