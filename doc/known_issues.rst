@@ -489,6 +489,35 @@ Weaknesses
      - While another IN ring has work, a full EP0 is handed back after each
        of its packets, so its descriptor is fetched again for every packet
        of the data stage.
+   * - Stream IN hand-back
+     - A started stream IN descriptor is handed back like a bulk one, so
+       while another IN ring has work it is fetched again for each packet.
+       ``stream_in_wait_refuse`` cannot show at the ports whether the host's
+       refusal met the descriptor handed back or taken again (its ``_busy``
+       lines aim at the first). ``in_halt_handback_gen2_large`` also passes on
+       the RTL before the mend, because at Gen 2 its status poll comes after
+       the late write response. The unit tests ``stream_dma_in_hand_back_*``
+       reach every case named in the DMA guide.
+   * - Rewind after an abort
+     - A DMA unit probe that rewinds a stream IN ring nine cycles after an
+       abort, with no descriptor handed back, fires the checker for a ring
+       rewound before a completed descriptor, on this release and the one
+       before. What the host and software would see then was not worked out.
+   * - Fetch group of a parked OUT descriptor
+     - From reading only: the fetch error that drops a parked OUT descriptor
+       without a status write is recognised per ring. If the group read that
+       fetches the parked descriptor again returns it correctly but a later
+       descriptor of the group gets the error before the engine has taken the
+       parked one, the parked descriptor is also dropped without a status.
+   * - Kept OUT packet
+     - The rest of a kept OUT packet that an abort or halt drops is released
+       from the buffer only while the OUT engine is between packets, so it
+       can wait behind another ring's transfer. The drop on a hot or warm
+       reset or a link down reaches the engine as an abort does and has no
+       test of its own.
+   * - Status write errors on held rings
+     - No test covers an AXI error of a status write on a stream or
+       isochronous IN ring, whose completions are held.
    * - Abort in a channel's release cycle
      - From reading only: an abort or retire of a ring in the cycle in which
        its channel releases it leaves the channel's abort flag set, so the
