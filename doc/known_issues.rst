@@ -496,8 +496,7 @@ Weaknesses
        refusal met the descriptor handed back or taken again (its ``_busy``
        lines aim at the first). ``in_halt_handback_gen2_large`` also passes on
        the RTL before the mend, because at Gen 2 its status poll comes after
-       the late write response. The unit tests ``stream_dma_in_hand_back_*``
-       reach every case named in the DMA guide.
+       the late write response.
    * - Rewind after an abort
      - A DMA unit probe that rewinds a stream IN ring nine cycles after an
        abort, with no descriptor handed back, fires the checker for a ring
