@@ -138,7 +138,9 @@ its next packet when it is fetched again. Its completion gives the whole
 length. An abort of the ring, any halt of it (a fetch error of the descriptor
 itself included) and, for EP0, a new SETUP complete a parked descriptor with
 the aborted code and the bytes it has moved, as for a descriptor in progress.
-Descriptors of isochronous rings are not parked once started.
+``STATUS.HALTED`` waits for that status write, and a ``CMD.CLEAR_HALT`` written
+before then is ignored. Descriptors of isochronous rings are not parked once
+started.
 
 Isochronous IN
 --------------

@@ -275,6 +275,7 @@ module az_dma_desc #(
   wire in_park;
   wire in_park_ioc;
   wire [15:0] in_parked;
+  wire [15:0] in_handed_back;
   wire [23:0] in_park_query_len;
   wire [15:0] in_parked_done;
   wire [15:0] in_park_abort_q;
@@ -355,6 +356,7 @@ module az_dma_desc #(
       .in_park(in_park),
       .in_moved(in_moved),
       .in_parked(in_parked),
+      .in_handed_back(in_handed_back),
       .in_park_query_ep(parked_ring_q[3:0]),
       .in_park_query_len(in_park_query_len),
       .in_parked_done(in_parked_done),
@@ -570,6 +572,7 @@ module az_dma_desc #(
       .in_park(in_park),
       .in_park_ioc(in_park_ioc),
       .in_parked(in_parked),
+      .in_handed_back(in_handed_back),
       .in_park_query_len(in_park_query_len),
       .in_parked_done(in_parked_done),
       .wb_busy(|chan_done_req),
@@ -700,7 +703,7 @@ module az_dma_desc #(
       .clear_halt_ring(clear_halt_ring),
       .ring_retiring(ring_retiring),
       // Hold the halt back from the cycle it starts, a cycle before the parked flags show it
-      .park_abort({park_abort_q | out_halt_parked, in_park_abort_q | (in_parked & halted_q[15:0])}),
+      .park_abort({park_abort_q | out_halt_parked, in_park_abort_q | (in_handed_back & halted_q[15:0])}),
       .reg_doorbell_valid(reg_doorbell_valid),
       .doorbell_ring(doorbell_ring),
       .doorbell_index(reg_doorbell_value[15:0]),

@@ -22,6 +22,7 @@ module az_dma_desc_restart #(
     input wire in_park,
     input wire [23:0] in_moved,
     output wire [15:0] in_parked,
+    output wire [15:0] in_handed_back,
     input wire [3:0] in_park_query_ep,
     output wire [23:0] in_park_query_len,
     input wire [15:0] in_parked_done,
@@ -122,6 +123,8 @@ module az_dma_desc_restart #(
     end
   end
   assign in_parked = parked_here & ~(stream_in & held_unwritten);
+  // The halt sees a hand-back at once
+  assign in_handed_back = parked_here;
   assign in_park_query_len = skip_q[in_park_query_ep];
 
   assign skip_take = skip_take_q[chan_ep] ? skip_q[chan_ep] : 24'd0;
