@@ -573,6 +573,7 @@ module az_dma_desc #(
       .in_park_ioc(in_park_ioc),
       .in_parked(in_parked),
       .in_handed_back(in_handed_back),
+      .in_forget(stream_forget),
       .in_park_query_len(in_park_query_len),
       .in_parked_done(in_parked_done),
       .wb_busy(|chan_done_req),

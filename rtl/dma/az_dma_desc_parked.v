@@ -38,6 +38,7 @@ module az_dma_desc_parked #(
     input wire in_park_ioc,
     input wire [15:0] in_parked,
     input wire [15:0] in_handed_back,
+    input wire [15:0] in_forget,
     input wire [23:0] in_park_query_len,
     output wire [15:0] in_parked_done,
 
@@ -177,7 +178,7 @@ module az_dma_desc_parked #(
           ~out_abort_ring & ~parked_done;
       if (in_park) in_park_ioc_q[chan_ep[3:0]] <= in_park_ioc;
       in_park_abort_q <= (in_park_abort_q | (((in_abort_ring & (in_handed_back | in_parking)) |
-          (in_halted & in_handed_back)) & ~in_taking)) & ~in_parked_done;
+          (in_halted & in_handed_back)) & ~in_taking)) & ~in_parked_done & ~in_forget;
 
       // Note the EP0 descriptors that a new SETUP leaves behind
       if (ctl_setup_valid) begin
