@@ -318,7 +318,8 @@ like one in progress: no status is written, the place is forgotten with the
 held completions, and the next load starts at OFFSET in a fresh packet. On an
 abort or a halt, the parked descriptor's aborted status, with the bytes it
 placed, is written after every held completion of the ring, so the statuses
-stay in ring order.
+stay in ring order. A rewind requested before that write begins still drops
+the descriptor, and a rewind waits for a write that has begun.
 
 The IN channel counts the descriptors that the IN engine has taken and not
 completed. When these and the held ones of a stream ring reach nine, the ring

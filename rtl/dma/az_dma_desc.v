@@ -276,6 +276,7 @@ module az_dma_desc #(
   wire in_park_ioc;
   wire [15:0] in_parked;
   wire [15:0] in_handed_back;
+  wire [15:0] in_park_busy;
   wire [23:0] in_park_query_len;
   wire [15:0] in_parked_done;
   wire [15:0] in_park_abort_q;
@@ -357,6 +358,7 @@ module az_dma_desc #(
       .in_moved(in_moved),
       .in_parked(in_parked),
       .in_handed_back(in_handed_back),
+      .in_park_busy(in_park_busy),
       .in_park_query_ep(parked_ring_q[3:0]),
       .in_park_query_len(in_park_query_len),
       .in_parked_done(in_parked_done),
@@ -573,7 +575,9 @@ module az_dma_desc #(
       .in_park_ioc(in_park_ioc),
       .in_parked(in_parked),
       .in_handed_back(in_handed_back),
+      .in_rewind(in_rewind_all),
       .in_forget(stream_forget),
+      .in_park_busy(in_park_busy),
       .in_park_query_len(in_park_query_len),
       .in_parked_done(in_parked_done),
       .wb_busy(|chan_done_req),

@@ -38,7 +38,9 @@ module az_dma_desc_parked #(
     input wire in_park_ioc,
     input wire [15:0] in_parked,
     input wire [15:0] in_handed_back,
+    input wire [15:0] in_rewind,
     input wire [15:0] in_forget,
+    output wire [15:0] in_park_busy,
     input wire [23:0] in_park_query_len,
     output wire [15:0] in_parked_done,
 
@@ -99,8 +101,13 @@ module az_dma_desc_parked #(
   wire [15:0] in_parking = in_park ? (16'd1 << chan_ep[3:0]) : 16'd0;
 
   // A handed-back IN descriptor is written once the restart unit shows it, which for a stream
-  // ring waits for the ring's held completions
-  wire [15:0] in_park_ready = in_park_abort_q & in_parked;
+  // ring waits for the ring's held completions. A rewind request holds the write back, and
+  // its forget drops the descriptor like one in progress.
+  wire [15:0] in_park_ready = in_park_abort_q & in_parked & ~in_rewind;
+
+  // Handed-back status write in flight, which a rewind waits for
+  wire in_park_writing = parked_state_q != PARKED_IDLE && !parked_kind_q && !parked_ring_q[4];
+  assign in_park_busy = in_park_writing ? 16'd1 << parked_ring_q[3:0] : 16'd0;
 
   // Lowest ring with a parked descriptor to complete, OUT rings first
   reg [3:0] parked_pick;

@@ -23,6 +23,10 @@ module az_dma_desc_restart #(
     input wire [23:0] in_moved,
     output wire [15:0] in_parked,
     output wire [15:0] in_handed_back,
+    // Handed-back status write in flight, of which only the IN rings present are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [15:0] in_park_busy,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [3:0] in_park_query_ep,
     output wire [23:0] in_park_query_len,
     input wire [15:0] in_parked_done,
@@ -360,7 +364,7 @@ module az_dma_desc_restart #(
       wire ack_near = (prot_in_ack_valid && prot_in_ack_ep == EP) ||
           (ack_valid_q && ack_ep_q == EP) || ack_hit_q[restart_gen];
       wire done_near = done_hit_q[restart_gen] || stream_release[restart_gen] ||
-          (late_busy && late_ep_q == EP) || release_hit_q[restart_gen];
+          (late_busy && late_ep_q == EP) || release_hit_q[restart_gen] || in_park_busy[restart_gen];
       assign dma_in_restart[24*restart_gen+:24] = restart_q[restart_gen][23:0];
       assign rewind_settled[restart_gen] = rewind_age_q[restart_gen] == REWIND_WAIT && !ack_near &&
           !done_near;
