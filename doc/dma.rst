@@ -345,7 +345,10 @@ over them. The ring
 does not report itself idle before that, so the write-back that follows
 carries the rewound CONSUMER and the count as OFFSET. At the next load the
 first descriptor taken starts OFFSET bytes in, in a fresh packet, and its
-completion adds OFFSET to its length.
+completion adds OFFSET to its length. An abort keeps an offset that no
+descriptor has taken while the stream stays loaded, so after
+``CMD.CLEAR_HALT`` the first descriptor taken still starts OFFSET bytes in.
+The unload of the stream and a disable or reset of the endpoint drop it.
 
 Measured throughput
 -------------------

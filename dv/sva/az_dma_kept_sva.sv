@@ -8,6 +8,7 @@ module az_dma_kept_sva #(
     input logic [IN_EPS:0] halt_shown,
     input logic [IN_EPS:0] park_valid,
     input logic [15:0] abort_ring,
+    input logic [15:0] drop_ring,
     input logic ring_load_valid,
     input logic [4:0] ring_load_id,
     input logic ring_clear_valid,
@@ -42,14 +43,23 @@ module az_dma_kept_sva #(
     end
   end
 
-  // Check that an abort, a disable or a reset of an IN ring forgets the offset of a load that
-  // no descriptor took, and that no descriptor takes the offset of a stream unloaded
+  // Check that the unload, a disable or a reset of an IN ring forgets the offset of a load that
+  // no descriptor took, that an abort alone keeps it, and that no descriptor takes the offset of
+  // a stream unloaded
   for (genvar ep = 0; ep < 16; ep++) begin : g_skip
     wire load_here = ring_load_valid && ring_load_id == 5'(ep);
-    a_abort_forgets_skip :
+    wire clear_here = ring_clear_valid && ring_clear_id == 5'(ep);
+    wire take_here = in_desc_take && in_desc_ep == 4'(ep);
+    a_drop_forgets_skip :
     assert property (disable iff (!rst_n)
-        abort_ring[ep] && !load_here |=> !(skip_take[ep] && !skip_park[ep]))
-    else $error("IN %0d: load offset kept through an abort", ep);
+        (drop_ring[ep] || clear_here) && !load_here && !take_here |=>
+        !(skip_take[ep] && !skip_park[ep]))
+    else $error("IN %0d: load offset kept through an unload, a disable or a reset", ep);
+    a_abort_keeps_skip :
+    assert property (disable iff (!rst_n)
+        abort_ring[ep] && skip_take[ep] && !skip_park[ep] && !drop_ring[ep] && !clear_here &&
+        !load_here && !take_here |=> skip_take[ep])
+    else $error("IN %0d: load offset lost at an abort of a loaded stream", ep);
   end
   a_unload_forgets_skip :
   assert property (disable iff (!rst_n)
@@ -66,6 +76,8 @@ bind az_dma az_dma_kept_sva #(
     .halt_shown(u_desc.u_index.halt_shown_q[IN_EPS:0]),
     .park_valid(u_in.park_valid_q[IN_EPS:0]),
     .abort_ring(u_desc.abort_ring[15:0]),
+    .drop_ring(u_desc.ring_present[15:0] & ({16{u_desc.abort_all}} |
+        (u_desc.enabled_q[15:0] & ~u_desc.ring_enabled[15:0]))),
     .ring_load_valid(ring_load_valid),
     .ring_load_id(ring_load_id),
     .ring_clear_valid(ring_clear_valid),

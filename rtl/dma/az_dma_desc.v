@@ -340,6 +340,9 @@ module az_dma_desc #(
   wire [24*16-1:0] stream_head_len;
   wire [15:0] stream_forget;
   wire [4*16-1:0] held_count_all;
+  // A load offset that no descriptor took goes at the unload, a disable or a reset
+  wire [15:0] in_skip_drop = (ring_clear_valid && !ring_clear_id[4] ? 16'd1 << ring_clear_id[3:0] :
+      16'd0) | (ring_present[15:0] & ({16{abort_all}} | (enabled_q[15:0] & ~ring_enabled[15:0])));
   wire in_done_written = chan_done_req[0] & wb_req_ready;
   assign engine_done_len[0] = in_done_len + skip_done;
 
@@ -354,6 +357,7 @@ module az_dma_desc #(
       .ring_load_offset(ring_load_offset),
       .ring_rewind(in_rewind_all),
       .in_abort_all(abort_ring[15:0]),
+      .in_skip_drop(in_skip_drop),
       .in_park(in_park),
       .in_moved(in_moved),
       .in_parked(in_parked),

@@ -17,6 +17,7 @@ module az_dma_desc_restart #(
     input wire [23:0] ring_load_offset,
     input wire [15:0] ring_rewind,
     input wire [15:0] in_abort_all,
+    input wire [15:0] in_skip_drop,
 
     // Descriptor handed back by the IN channel, with the bytes it has moved
     input wire in_park,
@@ -311,10 +312,10 @@ module az_dma_desc_restart #(
         skip_park_q[chan_ep] <= 1'b0;
       end
 
-      // Forget a load's offset that no descriptor took before an abort, a disable or a reset
+      // Forget a load's offset that no descriptor took before the unload, a disable or a reset
       // of the ring. A handed-back descriptor keeps its place until its status is taken.
       for (restart_ep = 0; restart_ep < 16; restart_ep = restart_ep + 1) begin
-        if (in_abort_all[restart_ep] && skip_take_q[restart_ep] && !skip_park_q[restart_ep] &&
+        if (in_skip_drop[restart_ep] && skip_take_q[restart_ep] && !skip_park_q[restart_ep] &&
             !(in_desc_take && chan_ep == restart_ep[3:0])) begin
           skip_take_q[restart_ep] <= 1'b0;
           skip_done_q[restart_ep] <= 1'b0;
