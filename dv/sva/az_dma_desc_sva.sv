@@ -208,6 +208,22 @@ module az_dma_desc_sva (
     else $error("OUT %0d kept its parked place a cycle into a halt", ep);
   end
 
+  // Check that an abort or a halt of an IN ring with a descriptor handed back notes its aborted
+  // status, that the halt stays until that status is written or a rewind forgets the descriptor,
+  // and that the forget never meets the status write
+  for (genvar ep = 0; ep < 16; ep++) begin : g_hand_back_halt
+    assert property (disable iff (!rst_n)
+        (in_abort_ring[ep] || halted[ep]) && in_handed[ep] |=> in_park_abort[ep] || !in_handed[ep])
+    else $error("IN %0d: abort of a handed-back descriptor not noted", ep);
+    assert property (disable iff (!rst_n) in_park_abort[ep] |-> in_handed[ep])
+    else $error("IN %0d: aborted status noted with no descriptor handed back", ep);
+    assert property (disable iff (!rst_n) halted[ep] && in_handed[ep] |=> halted[ep])
+    else $error("IN %0d: halt cleared with a descriptor handed back", ep);
+    assert property (disable iff (!rst_n)
+        in_forget[ep] |-> !(parked_take && parked_ring == {1'b0, 4'(ep)}))
+    else $error("IN %0d: rewind forget met the handed-back status write", ep);
+  end
+
   // Check that CONSUMER never passes the completed index
   assert property (disable iff (!rst_n) wb_resp_valid |-> resp_consumer != resp_dequeue)
   else $error("CONSUMER passed the completed descriptors");

@@ -3070,6 +3070,198 @@ module tb_stream_dma;
     check(cut_transfers > 0, "no OUT load ended inside a descriptor");
   endtask
 
+  // Abort a stream ring that holds a completion and has a descriptor handed back, and write
+  // CLEAR_HALT a few cycles later, before the halt shows
+  task automatic run_in_hand_back_clear_early();
+    int ep = 1;
+    int other = 2;
+    int id = 3;
+    int gap;
+    int first;
+    logic [31:0] status[3];
+    if (!$value$plusargs("GAP=%d", gap)) gap = 0;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    setup_endpoint(0, other);
+    for (int i = 1; i <= 32; i++) setup_stream(0, ep, i, 3, $urandom % 65536);
+    for (int i = 1; i <= 32; i++) setup_stream(0, other, i, 3, $urandom % 65536);
+    @(posedge clk);
+    $display("tb_stream_dma: abort with a descriptor handed back, CLEAR_HALT %0d cycles later", gap);
+    first = streams[0][ep][id].consumer;
+    post(0, ep, id, 600, 0);
+    post(0, ep, id, 3000, 0);
+    post(0, ep, id, 100, 1);
+    publish(0, ep, id);
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    wait_filled(ep, in_slots, "early clear");
+    serve_other(ep, other, 6, "early clear, endpoint 2");
+    command(0, ep, 5'b00001, id);
+    repeat (gap) @(posedge clk);
+    command(0, ep, 5'b00010, 0);
+    repeat (2) @(posedge clk);
+    in_dropped[ep] = 1;
+    in_held[ep] = 0;
+    in_packets[ep].delete();
+    acks_left[ep] = -1;
+    repeat (20000) @(posedge clk);
+    for (int n = 0; n < 3; n++) status[n] = get32(status_addr(ep, id, first + n) + 4);
+    $display("tb_stream_dma: early clear: HALT %b CONSUMER %0d (first %0d) status %08x %08x %08x",
+             halt_reg(0, ep), consumer_reg(0, ep), first, status[0], status[1], status[2]);
+    check(halt_reg(0, ep) == 4'b1001, $sformatf(
+          "early clear: HALT %b, expected the abort shown and the early CLEAR_HALT ignored",
+          halt_reg(0, ep)));
+    check(status[1] == (32'h83000000 | (4 * MAX_PACKET - 600)), $sformatf(
+          "early clear: handed-back descriptor status %08x, expected aborted with %0d bytes",
+          status[1], 4 * MAX_PACKET - 600));
+    check(!status[2][31], $sformatf("early clear: queued descriptor status %08x written",
+                                    status[2]));
+    check(consumer_reg(0, ep) == ((first + 2) & 16'hFFFF), $sformatf(
+          "early clear: CONSUMER %0d, expected %0d", consumer_reg(0, ep), first + 2));
+  endtask
+
+  // Abort a stream ring near the hand-back of its descriptor and rewind it a few cycles later.
+  // The rewind drops the handed-back descriptor like one in progress, and the halt shows and
+  // clears.
+  task automatic run_in_hand_back_abort_rewind();
+    int ep = 1;
+    int other = 2;
+    int id = 3;
+    int want;
+    int rewind_delay;
+    int first;
+    int unloads;
+    longint reach;
+    bit rewind_ok;
+    logic [31:0] status;
+    if (!$value$plusargs("WANT=%d", want)) want = 0;
+    if (!$value$plusargs("RDELAY=%d", rewind_delay)) rewind_delay = 0;
+    in_slots = 4;
+    busy_pct = 0;
+    fixed_align = 0;
+    setup_endpoint(0, ep);
+    setup_endpoint(0, other);
+    for (int i = 1; i <= 32; i++) setup_stream(0, ep, i, 3, $urandom % 65536);
+    for (int i = 1; i <= 32; i++) setup_stream(0, other, i, 3, $urandom % 65536);
+    @(posedge clk);
+    abort_handed(ep, other, 14, 14, "measure", 3000);
+    reach = hand_back_cycle - measured_load_cycle;
+    $display("tb_stream_dma: hand-back %0d cycles after the load; abort %0d cycles from it, rewind %0d later",
+             reach, want, rewind_delay);
+
+    first = streams[0][ep][id].consumer;
+    unloads = unload_count[0][ep];
+    post(0, ep, id, 600, 0);
+    post(0, ep, id, 3000, 0);
+    post(0, ep, id, 100, 1);
+    publish(0, ep, id);
+    acks_left[ep] = 1;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    wait_filled(ep, in_slots, "abort and rewind");
+    post(0, other, 20, 1500, 1);
+    publish(0, other, 20);
+    hand_back_cycle = -1;
+    fork
+      serve_in(other, 20, "abort and rewind, endpoint 2");
+      begin
+        while (other_load_cycle < 0) @(posedge clk);
+        other_load_cycle_seen = other_load_cycle;
+        while (cycle < other_load_cycle + reach + want - 2) @(posedge clk);
+        command(0, ep, 5'b00001, id);
+        repeat (rewind_delay) @(posedge clk);
+        rewind_ok = in_rewind_ok[ep];
+        if (rewind_ok) str_in_rewind[ep] <= 1;
+      end
+    join
+    repeat (2) @(posedge clk);
+    in_dropped[ep] = 1;
+    in_held[ep] = 0;
+    in_packets[ep].delete();
+    acks_left[ep] = -1;
+    repeat (3000) @(posedge clk);
+    status = get32(status_addr(ep, id, first + 1) + 4);
+    $display("tb_stream_dma: abort and rewind: abort %0d, hand-back %0d cycles after the load; rewind %b; HALT %b; handed-back status %08x",
+             ep1_abort_cycle - other_load_cycle_seen,
+             hand_back_cycle < 0 ? -1 : hand_back_cycle - other_load_cycle_seen, rewind_ok,
+             halt_reg(0, ep), status);
+    check(rewind_ok, "abort and rewind: rewind not allowed");
+    check(halt_reg(0, ep) == 4'b1001, $sformatf("abort and rewind: HALT %b, expected the abort shown",
+                                                halt_reg(0, ep)));
+    check(!status[31], $sformatf("abort and rewind: handed-back descriptor status %08x written",
+                                 status));
+    @(posedge clk);
+    str_in_load[ep] <= 0;
+    wait_unload(0, ep, unloads, "abort and rewind");
+    str_in_rewind[ep] <= 0;
+    streams[0][ep][id].consumer = get16(context_addr(0, ep, id) + 12);
+    check(streams[0][ep][id].consumer == ((first + 1) & 16'hFFFF), $sformatf(
+          "abort and rewind: context CONSUMER %0d, expected the handed-back descriptor %0d",
+          streams[0][ep][id].consumer, first + 1));
+    command(0, ep, 5'b00010, 0);
+    repeat (20) @(posedge clk);
+    check(halt_reg(0, ep) == 0, $sformatf("abort and rewind: HALT %b after CLEAR_HALT",
+                                          halt_reg(0, ep)));
+  endtask
+
+  // Abort a stream loaded with OFFSET before any descriptor is taken, and write CLEAR_HALT with
+  // the stream still loaded. The first descriptor taken starts OFFSET bytes in.
+  task automatic run_in_skip_abort_loaded();
+    int ep = 1;
+    int id = 1;
+    int first;
+    int got = 0;
+    int unloads;
+    packet_t expect_q[$];
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    for (int i = 1; i <= 32; i++) setup_stream(0, ep, i, 3, $urandom % 65536);
+    put16(context_addr(0, ep, id) + 14, MAX_PACKET);
+    @(posedge clk);
+    $display("tb_stream_dma: load with OFFSET %0d and no fill slot, abort, CLEAR_HALT while loaded",
+             MAX_PACKET);
+    first = streams[0][ep][id].consumer;
+    post(0, ep, id, 600, 0);
+    post(0, ep, id, 1500, 1);
+    publish(0, ep, id);
+    expected_from(ep, id, MAX_PACKET, expect_q);
+    in_held[ep] = in_slots;
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    unloads = unload_count[0][ep];
+    set_load(0, ep, 1, id);
+    repeat (600) @(posedge clk);
+    command(0, ep, 5'b00001, id);
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    check(halt_reg(0, ep) == 4'b1001, $sformatf("loaded abort: HALT %b, expected the abort shown",
+                                                halt_reg(0, ep)));
+    in_held[ep] = 0;
+    acks_left[ep] = -1;
+    command(0, ep, 5'b00010, 0);
+    for (int n = 0; n < 200000 && got < expect_q.size(); n++) begin
+      @(posedge clk);
+      while (in_packets[ep].size() > 0 && got < expect_q.size()) begin
+        packet_t p = in_packets[ep].pop_front();
+        $display("tb_stream_dma: loaded abort: packet %0d has %0d bytes eot %b, expected %0d bytes",
+                 got, p.data.size(), p.eot, expect_q[got].data.size());
+        check(p.data == expect_q[got].data && p.eot == expect_q[got].eot, $sformatf(
+              "loaded abort: packet %0d differs from the transfer after OFFSET", got));
+        got++;
+      end
+    end
+    repeat (2000) @(posedge clk);
+    check(got == expect_q.size(), $sformatf("loaded abort: %0d packets of %0d sent", got,
+                                            expect_q.size()));
+    check(in_packets[ep].size() == 0, "loaded abort: packets after the end of the transfer");
+    check_status(0, ep, id, first, 1, 600, "loaded abort first");
+    check_status(0, ep, id, (first + 1) & 16'hFFFF, 1, 1500, "loaded abort second");
+    set_load(0, ep, 0, id);
+    wait_unload(0, ep, unloads, "loaded abort");
+    check(context_offset(ep, id) == 0, $sformatf(
+          "loaded abort: context OFFSET %0d after a whole transfer", context_offset(ep, id)));
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "in";
     repeat (4) @(posedge clk);
@@ -3099,6 +3291,9 @@ module tb_stream_dma;
       "random": run_random(40);
       "in_skip_unload": run_in_skip_left(0);
       "in_skip_abort": run_in_skip_left(1);
+      "in_hand_back_clear_early": run_in_hand_back_clear_early();
+      "in_hand_back_abort_rewind": run_in_hand_back_abort_rewind();
+      "in_skip_abort_loaded": run_in_skip_abort_loaded();
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
     repeat (100) @(posedge clk);
