@@ -157,7 +157,9 @@ its next packet when it is fetched again. Its completion gives the whole
 length. An abort of the ring, any halt of it (a fetch error of the descriptor
 itself included) and, for EP0, a new SETUP complete a parked descriptor with
 the aborted code and the bytes it has moved, as for a descriptor in progress.
-Descriptors of isochronous rings are not parked once started.
+``STATUS.HALTED`` waits for that status write, and a ``CMD.CLEAR_HALT`` written
+before then is ignored. Descriptors of isochronous rings are not parked once
+started.
 
 Isochronous IN
 --------------
@@ -339,7 +341,8 @@ like one in progress: no status is written, the place is forgotten with the
 held completions, and the next load starts at OFFSET in a fresh packet. On an
 abort or a halt, the parked descriptor's aborted status, with the bytes it
 placed, is written after every held completion of the ring, so the statuses
-stay in ring order.
+stay in ring order. A rewind requested before that write begins still drops
+the descriptor, and a rewind waits for a write that has begun.
 
 The IN channel counts the descriptors that the IN engine has taken and not
 completed. When these and the held ones of a stream ring reach nine, the ring
@@ -365,7 +368,10 @@ over them. The ring
 does not report itself idle before that, so the write-back that follows
 carries the rewound CONSUMER and the count as OFFSET. At the next load the
 first descriptor taken starts OFFSET bytes in, in a fresh packet, and its
-completion adds OFFSET to its length.
+completion adds OFFSET to its length. An abort keeps an offset that no
+descriptor has taken while the stream stays loaded, so after
+``CMD.CLEAR_HALT`` the first descriptor taken still starts OFFSET bytes in.
+The unload of the stream and a disable or reset of the endpoint drop it.
 
 Measured throughput
 -------------------

@@ -282,6 +282,8 @@ module az_dma_desc #(
   wire in_park;
   wire in_park_ioc;
   wire [15:0] in_parked;
+  wire [15:0] in_handed_back;
+  wire [15:0] in_park_busy;
   wire [23:0] in_park_query_len;
   wire [15:0] in_parked_done;
   wire [15:0] in_park_abort_q;
@@ -345,6 +347,9 @@ module az_dma_desc #(
   wire [24*16-1:0] stream_head_len;
   wire [15:0] stream_forget;
   wire [4*16-1:0] held_count_all;
+  // A load offset that no descriptor took goes at the unload, a disable or a reset
+  wire [15:0] in_skip_drop = (ring_clear_valid && !ring_clear_id[4] ? 16'd1 << ring_clear_id[3:0] :
+      16'd0) | (ring_present[15:0] & ({16{abort_all}} | (enabled_q[15:0] & ~ring_enabled[15:0])));
   wire in_done_written = chan_done_req[0] & wb_req_ready;
   assign engine_done_len[0] = in_done_len + skip_done;
 
@@ -359,9 +364,12 @@ module az_dma_desc #(
       .ring_load_offset(ring_load_offset),
       .ring_rewind(in_rewind_all),
       .in_abort_all(abort_ring[15:0]),
+      .in_skip_drop(in_skip_drop),
       .in_park(in_park),
       .in_moved(in_moved),
       .in_parked(in_parked),
+      .in_handed_back(in_handed_back),
+      .in_park_busy(in_park_busy),
       .in_park_query_ep(parked_ring_q[3:0]),
       .in_park_query_len(in_park_query_len),
       .in_parked_done(in_parked_done),
@@ -578,6 +586,10 @@ module az_dma_desc #(
       .in_park(in_park),
       .in_park_ioc(in_park_ioc),
       .in_parked(in_parked),
+      .in_handed_back(in_handed_back),
+      .in_rewind(in_rewind_all),
+      .in_forget(stream_forget),
+      .in_park_busy(in_park_busy),
       .in_park_query_len(in_park_query_len),
       .in_parked_done(in_parked_done),
       .wb_busy(|chan_done_req),
@@ -720,7 +732,9 @@ module az_dma_desc #(
       .ctl_setup_valid(ctl_setup_valid),
       .ring_retiring(ring_retiring),
       // Hold the halt back from the cycle it starts, a cycle before the parked flags show it
-      .park_abort({park_abort_q | out_halt_parked, in_park_abort_q | (in_parked & halted_q[15:0])}),
+      .park_abort({
+        park_abort_q | out_halt_parked, in_park_abort_q | (in_handed_back & halted_q[15:0])
+      }),
       .reg_doorbell_valid(reg_doorbell_valid),
       .doorbell_ring(doorbell_ring),
       .doorbell_index(reg_doorbell_value[15:0]),

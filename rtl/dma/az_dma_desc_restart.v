@@ -17,11 +17,17 @@ module az_dma_desc_restart #(
     input wire [23:0] ring_load_offset,
     input wire [15:0] ring_rewind,
     input wire [15:0] in_abort_all,
+    input wire [15:0] in_skip_drop,
 
     // Descriptor handed back by the IN channel, with the bytes it has moved
     input wire in_park,
     input wire [23:0] in_moved,
     output wire [15:0] in_parked,
+    output wire [15:0] in_handed_back,
+    // Handed-back status write in flight, of which only the IN rings present are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [15:0] in_park_busy,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [3:0] in_park_query_ep,
     output wire [23:0] in_park_query_len,
     input wire [15:0] in_parked_done,
@@ -122,6 +128,8 @@ module az_dma_desc_restart #(
     end
   end
   assign in_parked = parked_here & ~(stream_in & held_unwritten);
+  // The halt sees a hand-back at once
+  assign in_handed_back = parked_here;
   assign in_park_query_len = skip_q[in_park_query_ep];
 
   assign skip_take = skip_take_q[chan_ep] ? skip_q[chan_ep] : 24'd0;
@@ -304,10 +312,10 @@ module az_dma_desc_restart #(
         skip_park_q[chan_ep] <= 1'b0;
       end
 
-      // Forget a load's offset that no descriptor took before an abort, a disable or a reset
+      // Forget a load's offset that no descriptor took before the unload, a disable or a reset
       // of the ring. A handed-back descriptor keeps its place until its status is taken.
       for (restart_ep = 0; restart_ep < 16; restart_ep = restart_ep + 1) begin
-        if (in_abort_all[restart_ep] && skip_take_q[restart_ep] && !skip_park_q[restart_ep] &&
+        if (in_skip_drop[restart_ep] && skip_take_q[restart_ep] && !skip_park_q[restart_ep] &&
             !(in_desc_take && chan_ep == restart_ep[3:0])) begin
           skip_take_q[restart_ep] <= 1'b0;
           skip_done_q[restart_ep] <= 1'b0;
@@ -357,7 +365,7 @@ module az_dma_desc_restart #(
       wire ack_near = (prot_in_ack_valid && prot_in_ack_ep == EP) ||
           (ack_valid_q && ack_ep_q == EP) || ack_hit_q[restart_gen];
       wire done_near = done_hit_q[restart_gen] || stream_release[restart_gen] ||
-          (late_busy && late_ep_q == EP) || release_hit_q[restart_gen];
+          (late_busy && late_ep_q == EP) || release_hit_q[restart_gen] || in_park_busy[restart_gen];
       assign dma_in_restart[24*restart_gen+:24] = restart_q[restart_gen][23:0];
       assign rewind_settled[restart_gen] = rewind_age_q[restart_gen] == REWIND_WAIT && !ack_near &&
           !done_near;
