@@ -952,26 +952,27 @@ stream_dma_in_abort_held   an abort of a stream in each cycle from two before th
                            the context, the statuses (success or aborted for the chosen
                            one, aborted for the others) and the next transfer of the
                            stream
-stream_dma_in_hand_back     a started stream IN descriptor handed back while endpoint 2 is
+stream_dma_in_hand_back    a started stream IN descriptor handed back while endpoint 2 is
                            served, then resumed, with a descriptor handed back twice, a
                            single 16,384-byte descriptor with ``EOT`` and a hand-back before
                            a zero-length packet, each completing once with its whole length.
-                           ``_rewind`` compares CONSUMER, OFFSET and the statuses of a refusal
-                           with and without the hand-back, ``_abort`` checks the status
-                           order when HALTED shows and sweeps the abort from three cycles
-                           before the hand-back to three after, ``_random`` runs two
+                           ``_rewind`` compares CONSUMER, OFFSET and the statuses of a
+                           refusal with and without the hand-back, ``_abort`` checks the
+                           status order when HALTED shows and sweeps the abort from three
+                           cycles before the hand-back to three after, ``_random`` runs two
                            endpoints of four slots each, and ``_eot`` and ``_eot_error``
-                           hand back the descriptor with ``EOT`` and resume, refuse, abort
+                           hand back the descriptor with ``EOT`` and resume, refuse or abort
                            it or fail its fetch again, after which no descriptor of the next
-                           transfer is taken in the same load
-stream_dma_in_hand_back_   an abort of a ring with a descriptor handed back and held
-clear_early_gap*           completions, and ``CMD.CLEAR_HALT`` 0 to 4 cycles later, which
-                           must be ignored until the aborted status is written.
-                           ``_abort_rewind_*`` rewinds the ring in the cycle after, 3 cycles
-                           after or 6 cycles after the abort, with no status written
+                           transfer is taken in the same load. ``_clear_early_gap0`` to
+                           ``_gap4`` abort a ring with a descriptor handed back behind held
+                           completions and write ``CMD.CLEAR_HALT`` 0 to 4 cycles later,
+                           which is ignored until the aborted status is written, and
+                           ``_abort_rewind_*`` rewind the ring 1, 3 or 6 cycles after such
+                           an abort, with no status written
 stream_dma_in_skip_*       the OFFSET of a load that no descriptor took: dropped at the
-                           unload and at a disable (``_unload``, ``_abort``), kept through
-                           an abort while the stream stays loaded (``_abort_loaded``)
+                           unload and at a disable (``_unload``, ``_abort``), and kept
+                           through an abort while the stream stays loaded
+                           (``_abort_loaded``)
 stream_dma_in_limit_random 80 transfers on random streams of each of two IN endpoints at
                            once, of one to twelve descriptors, those without ``EOT``
                            mostly a little above an eighth of a packet, with 16 slots per
