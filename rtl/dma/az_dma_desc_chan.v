@@ -338,8 +338,14 @@ module az_dma_desc_chan #(
       if (active_q && !settled_q) fetch_index_q <= dequeue_all[16*ring_id+:16];
 
       // Stop the ring on abort or halt
-      if (active_q && (abort_ring[ring_id] || ring_retiring[ring_id])) abort_q <= 1'b1;
-      if (active_q && (halted[ring_id] || fetch_error || desc_error)) flushing_q <= 1'b1;
+      // A ring released in this cycle has left, and its abort or halt is handled
+      // outside the channel, so no flag is carried to the next ring.
+      if (active_q && !release_now && (abort_ring[ring_id] || ring_retiring[ring_id])) begin
+        abort_q <= 1'b1;
+      end
+      if (active_q && !release_now && (halted[ring_id] || fetch_error || desc_error)) begin
+        flushing_q <= 1'b1;
+      end
       if ((flushing_q || abort_q) && !inflight && fetch_state_q == FETCH_IDLE) wr_q <= take_q;
 
       // Fetch a group of descriptors
