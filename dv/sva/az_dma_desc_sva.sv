@@ -61,7 +61,8 @@ module az_dma_desc_sva (
     input logic [16*32-1:0] dequeue_all,
     input logic [16*32-1:0] consumer_all,
     input logic [31:0] error_stop,
-    input logic [1:0] chan_stopping
+    input logic [1:0] chan_stopping,
+    input logic [1:0] chan_flushing
 );
 
   default clocking cb @(posedge clk);
@@ -244,6 +245,10 @@ module az_dma_desc_sva (
   assert property (disable iff (!rst_n) (chan_release & chan_desc_error) == 2'b00)
   else $error("descriptor channel released its ring as it completed a bad descriptor");
 
+  // Check that an idle channel holds no abort or flush for the next ring
+  assert property (disable iff (!rst_n) ((chan_stopping | chan_flushing) & ~chan_active) == 2'b00)
+  else $error("descriptor channel kept an abort or flush with no ring");
+
   // Check that a channel keeps no descriptor fetch going once it has let its ring go
   assert property (disable iff (!rst_n) (chan_fetching & ~chan_active) == 2'b00)
   else $error("descriptor channel fetches with no ring");
@@ -387,5 +392,6 @@ bind az_dma_desc az_dma_desc_sva u_az_dma_desc_sva (
       u_index.consumer_q[0]
     }),
     .error_stop(error_stop_q),
-    .chan_stopping({g_chan[1].u_chan.abort_q, g_chan[0].u_chan.abort_q})
+    .chan_stopping({g_chan[1].u_chan.abort_q, g_chan[0].u_chan.abort_q}),
+    .chan_flushing({g_chan[1].u_chan.flushing_q, g_chan[0].u_chan.flushing_q})
 );
