@@ -3409,6 +3409,133 @@ module tb_dma;
     if (halt(0, 1) !== 4'd0) fail("status write error, resume: ring halted");
   endtask
 
+  // Abort IN 1 around the release of its last descriptor while IN 2 waits. The
+  // release cycle is measured in a pass without the abort, and each pass reports
+  // where its abort reached the channel.
+  longint rel_a_cycle = -1, rel_abort_cycle = -1, rel_probe_cycle = -1;
+  int rel_drops = 0;
+  bit rel_watch = 0;
+  int rel_activations[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dma.u_desc.g_chan[0].u_chan.release_now && u_dma.u_desc.g_chan[0].u_chan.ep_q == 4'd1)
+        rel_a_cycle <= cycle;
+      if (u_dma.u_desc.g_chan[0].u_chan.abort_ring[1] && rel_abort_cycle < 0)
+        rel_abort_cycle <= cycle;
+      if (u_dma.u_desc.abort_ring[3]) rel_probe_cycle <= cycle;
+      if (rel_watch && !u_dma.u_desc.g_chan[0].u_chan.active_q &&
+          u_dma.u_desc.g_chan[0].u_chan.next_found)
+        rel_activations.push_back(int'(u_dma.u_desc.g_chan[0].u_chan.next_ep));
+      if (rel_watch && u_dma.u_desc.g_chan[0].u_chan.release_now &&
+          u_dma.u_desc.g_chan[0].u_chan.ep_q == 4'd2)
+        rel_drops <= rel_drops + 1;
+      if (rel_watch && u_dma.in_desc_take && u_dma.in_desc_ep == 4'd2) rel_watch <= 0;
+    end
+  end
+
+  task automatic release_abort_pass(input bit with_abort, input longint at, output longint taken,
+                                    output longint released, output longint aborted);
+    desc_t a, b;
+    byte data_a[$], data_b[$];
+    int index_a = producer[0][1];
+    int index_b = producer[0][2];
+    logic [31:0] status;
+    longint start;
+    a.addr = HIGH + 64'h1_0000; a.len = 64; a.eot = 1; a.ioc = 1;
+    b.addr = HIGH + 64'h2_0000; b.len = 96; b.eot = 1; b.ioc = 1;
+    random_buffer(a.addr, a.len, data_a);
+    random_buffer(b.addr, b.len, data_b);
+    rel_a_cycle = -1;
+    rel_abort_cycle = -1;
+    rel_drops = 0;
+    rel_activations = {};
+    post(0, 1, a);
+    while (!(u_dma.in_desc_take && u_dma.in_desc_ep == 4'd1)) @(posedge clk);
+    taken = cycle;
+    rel_watch = 1;
+    post(0, 2, b);
+    if (with_abort) begin
+      register_port.get(1);
+      while (cycle < taken + at) @(posedge clk);
+      cmd_valid <= 1;
+      cmd_in <= 1;
+      cmd_ep <= 4'd1;
+      cmd_bits <= 5'b00001;
+      @(posedge clk);
+      cmd_valid <= 0;
+      register_port.put(1);
+    end
+    start = cycle;
+    while (consumer(0, 2) != ((index_b + 1) & 16'hFFFF) && cycle - start < 20000) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    released = rel_a_cycle;
+    aborted = rel_abort_cycle;
+
+    // Check that IN 2 is served in the first activation after IN 1 leaves
+    if (rel_activations.size() == 0 || rel_activations[0] != 2)
+      fail($sformatf("release abort: activations after IN 1 left %p, expected IN 2 first",
+                     rel_activations));
+    if (rel_drops != 0)
+      fail($sformatf("release abort: IN 2 released %0d times before its take", rel_drops));
+    check_status(0, 2, index_b, 1, b.len, "release abort, IN 2");
+
+    // Check IN 1 by the abort rules
+    if (consumer(0, 1) != ((index_a + 1) & 16'hFFFF))
+      fail($sformatf("release abort: IN 1 CONSUMER %0d, expected %0d", consumer(0, 1),
+                     index_a + 1));
+    status = status_of(0, 1, index_a);
+    $display("tb_dma: release abort, IN 1 status 0x%08x halt 0x%x, activations %p", status,
+             halt(0, 1), rel_activations);
+    if (status[31] !== 1'b1 || !(status[27:24] == 4'd1 && status[23:0] == 24'(a.len) ||
+                                 status[27:24] == 4'd3 && with_abort))
+      fail($sformatf("release abort: IN 1 status 0x%08x", status));
+    if (status[27:24] == 4'd3 && halt(0, 1) !== 4'b1001)
+      fail($sformatf("release abort: IN 1 aborted with halt 0x%x", halt(0, 1)));
+    if (halt(0, 1) !== 4'd0 && halt(0, 1) !== 4'b1001)
+      fail($sformatf("release abort: IN 1 halt 0x%x", halt(0, 1)));
+    if (halt(0, 1) !== 4'd0) command(0, 1, 5'b00010);
+    if (halt(0, 2) !== 4'd0) fail($sformatf("release abort: IN 2 halt 0x%x", halt(0, 2)));
+    repeat (100) @(posedge clk);
+  endtask
+
+  task automatic test_release_abort();
+    longint taken, released, aborted, delay, latency;
+    int hits[int];
+    busy_pct = 0;
+
+    // Measure the command latency on an idle ring
+    register_port.get(1);
+    @(posedge clk);
+    cmd_valid <= 1;
+    cmd_in <= 1;
+    cmd_ep <= 4'd3;
+    cmd_bits <= 5'b00001;
+    taken = cycle;
+    @(posedge clk);
+    cmd_valid <= 0;
+    register_port.put(1);
+    repeat (20) @(posedge clk);
+    latency = rel_probe_cycle - taken;
+    $display("tb_dma: release abort, command reaches the channel after %0d cycles", latency);
+    if (rel_probe_cycle < 0) fail("release abort: the abort of IN 3 never reached the rings");
+
+    release_abort_pass(0, 0, taken, released, aborted);
+    delay = released - taken;
+    $display("tb_dma: release abort, IN 1 leaves %0d cycles after its take", delay);
+    if (released < 0) fail("release abort: IN 1 never released");
+    for (int offset = -4; offset <= 3; offset++) begin
+      release_abort_pass(1, delay + offset - latency, taken, released, aborted);
+      $display("tb_dma: release abort, target %0d, abort at %0d from the release", offset,
+               aborted - released);
+      hits[int'(aborted-released)] = 1;
+    end
+    for (int offset = -3; offset <= 3; offset++)
+      if (!hits.exists(offset))
+        fail($sformatf("release abort: no abort reached the channel at %0d from the release",
+                       offset));
+  endtask
+
   string test_name;
 
   initial begin
@@ -3488,6 +3615,7 @@ module tb_dma;
       "out_mid_disable": test_out_mid_disable();
       "ep0_halt_setup": test_ep0_halt_setup();
       "wb_error_wait": test_wb_error_wait();
+      "release_abort": test_release_abort();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
