@@ -3536,6 +3536,125 @@ module tb_dma;
                        offset));
   endtask
 
+  // Abort OUT 1 around its release with a packet place kept, while OUT 3 waits
+  longint out_rel_cycle = -1, out_abort_cycle = -1;
+  int out_rel_drops = 0;
+  bit out_rel_watch = 0;
+  int out_rel_activations[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dma.u_desc.g_chan[1].u_chan.release_now && u_dma.u_desc.g_chan[1].u_chan.ep_q == 4'd1)
+        out_rel_cycle <= cycle;
+      if (u_dma.u_desc.g_chan[1].u_chan.abort_ring[17] && out_abort_cycle < 0)
+        out_abort_cycle <= cycle;
+      if (out_rel_watch && !u_dma.u_desc.g_chan[1].u_chan.active_q &&
+          u_dma.u_desc.g_chan[1].u_chan.next_found)
+        out_rel_activations.push_back(int'(u_dma.u_desc.g_chan[1].u_chan.next_ep));
+      if (out_rel_watch && u_dma.u_desc.g_chan[1].u_chan.release_now &&
+          u_dma.u_desc.g_chan[1].u_chan.ep_q == 4'd3)
+        out_rel_drops <= out_rel_drops + 1;
+      if (out_rel_watch && u_dma.out_desc_take && u_dma.out_desc_ep == 4'd3) out_rel_watch <= 0;
+    end
+  end
+
+  task automatic release_abort_out_pass(input longint at, input bit after_release,
+                                        output longint taken, output longint released,
+                                        output longint aborted);
+    desc_t a, b;
+    byte packet_a[$], packet_b[$];
+    int index_a = producer[1][1];
+    int index_b = producer[1][3];
+    logic [31:0] status;
+    longint start;
+    string what = "release abort OUT";
+    a.addr = HIGH + 64'h8_0003; a.len = 500; a.ioc = 1; a.eot = 0;
+    b.addr = HIGH + 64'hC_0005; b.len = 1000; b.ioc = 1; b.eot = 0;
+    for (int n = 0; n < 1000; n++) packet_a.push_back(8'($urandom));
+    for (int n = 0; n < 200; n++) packet_b.push_back(8'($urandom));
+    out_rel_cycle = -1;
+    out_abort_cycle = -1;
+    out_rel_drops = 0;
+    out_rel_activations = {};
+    out_queue[1].push_back(packet_a);
+    post(1, 1, a);
+    while (!(u_dma.out_desc_take && u_dma.out_desc_ep == 4'd1)) @(posedge clk);
+    taken = cycle;
+    out_rel_watch = 1;
+    out_queue[3].push_back(packet_b);
+    post(1, 3, b);
+    if (after_release) begin
+      while (out_rel_cycle < 0 && cycle - taken < 20000) @(posedge clk);
+      at = out_rel_cycle - taken + 50;
+    end
+    register_port.get(1);
+    while (cycle < taken + at) @(posedge clk);
+    cmd_valid <= 1;
+    cmd_in <= 0;
+    cmd_ep <= 4'd1;
+    cmd_bits <= 5'b00001;
+    @(posedge clk);
+    cmd_valid <= 0;
+    register_port.put(1);
+    start = cycle;
+    while ((out_queue[1].size() != 0 || consumer(1, 3) != ((index_b + 1) & 16'hFFFF)) &&
+           cycle - start < 20000)
+      @(posedge clk);
+    repeat (500) @(posedge clk);
+    released = out_rel_cycle;
+    aborted = out_abort_cycle;
+    status = status_of(1, 1, index_a);
+    $display("tb_dma: %s, OUT 1 status 0x%08x halt 0x%x, activations %p", what, status,
+             halt(1, 1), out_rel_activations);
+
+    // Check that OUT 3 is served in the first activation after OUT 1 leaves
+    if (out_rel_activations.size() == 0 || out_rel_activations[0] != 3)
+      fail($sformatf("%s: activations after OUT 1 left %p, expected OUT 3 first", what,
+                     out_rel_activations));
+    if (out_rel_drops != 0)
+      fail($sformatf("%s: OUT 3 released %0d times before its take", what, out_rel_drops));
+    if (consumer(1, 3) != ((index_b + 1) & 16'hFFFF)) fail($sformatf("%s: OUT 3 not done", what));
+
+    // Check OUT 1 by the abort rules, the rest of its packet released
+    if (out_queue[1].size() != 0) fail($sformatf("%s: the rest of OUT 1's packet stayed", what));
+    if (consumer(1, 1) != ((index_a + 1) & 16'hFFFF))
+      fail($sformatf("%s: OUT 1 CONSUMER %0d, expected %0d", what, consumer(1, 1), index_a + 1));
+    if (status[31] !== 1'b1 || !(status[27:24] == 4'd1 && status[23:0] == 24'(a.len) ||
+                                 status[27:24] == 4'd3))
+      fail($sformatf("%s: OUT 1 status 0x%08x", what, status));
+    if (status[27:24] == 4'd3 && halt(1, 1) !== 4'b1001)
+      fail($sformatf("%s: OUT 1 aborted with halt 0x%x", what, halt(1, 1)));
+    if (halt(1, 1) !== 4'd0 && halt(1, 1) !== 4'b1001)
+      fail($sformatf("%s: OUT 1 halt 0x%x", what, halt(1, 1)));
+    if (halt(1, 1) !== 4'd0) command(1, 1, 5'b00010);
+    if (halt(1, 3) !== 4'd0) fail($sformatf("%s: OUT 3 halt 0x%x", what, halt(1, 3)));
+    out_queue[1] = {};
+    out_queue[3] = {};
+    repeat (100) @(posedge clk);
+  endtask
+
+  task automatic test_release_abort_out();
+    longint taken, released, aborted, delay;
+    int hits[int];
+    busy_pct = 0;
+    release_abort_out_pass(0, 1, taken, released, aborted);
+    delay = released - taken;
+    $display("tb_dma: release abort OUT, OUT 1 leaves %0d cycles after its take", delay);
+    if (released < 0) fail("release abort OUT: OUT 1 never released");
+    for (int offset = -4; offset <= 3; offset++) begin
+      release_abort_out_pass(delay + offset - 1, 0, taken, released, aborted);
+      $display("tb_dma: release abort OUT, target %0d, abort at %0d from the release", offset,
+               aborted - released);
+      hits[int'(aborted-released)] = 1;
+    end
+    // An abort before the release moves the release, so only one early offset is reached
+    if (!hits.exists(-4)) fail("release abort OUT: no abort reached the channel before the release");
+    for (int offset = 0; offset <= 3; offset++)
+      if (!hits.exists(offset))
+        fail($sformatf("release abort OUT: no abort reached the channel at %0d from the release",
+                       offset));
+  endtask
+
   string test_name;
 
   initial begin
@@ -3616,6 +3735,7 @@ module tb_dma;
       "ep0_halt_setup": test_ep0_halt_setup();
       "wb_error_wait": test_wb_error_wait();
       "release_abort": test_release_abort();
+      "release_abort_out": test_release_abort_out();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
