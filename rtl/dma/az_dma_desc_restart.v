@@ -350,6 +350,24 @@ module az_dma_desc_restart #(
   // cycles. No acknowledgement of a refused stream follows, so the count then stays
   // below the oldest length. The protocol layer may rewind while the count is not
   // negative.
+  // Refuse the rewind of a ring from its abort to its next load. The abort writes the held
+  // completions and the one in progress, so the count no longer starts at CONSUMER.
+  reg [15:0] aborted_q;
+  integer aborted_ep;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_q <= 16'd0;
+    end else begin
+      for (aborted_ep = 0; aborted_ep < 16; aborted_ep = aborted_ep + 1) begin
+        if (ring_load_valid && ring_load_id == {1'b0, aborted_ep[3:0]}) begin
+          aborted_q[aborted_ep] <= 1'b0;
+        end else if (in_abort_all[aborted_ep]) begin
+          aborted_q[aborted_ep] <= 1'b1;
+        end
+      end
+    end
+  end
+
   genvar restart_gen;
   generate
     for (restart_gen = 0; restart_gen <= IN_EPS; restart_gen = restart_gen + 1) begin : g_restart
@@ -363,8 +381,9 @@ module az_dma_desc_restart #(
           !done_near;
       // The count less a release not yet taken into it is not negative exactly when that
       // release's length is acknowledged
-      assign dst_in_rewind_ok[restart_gen] = release_hit_q[restart_gen] ?
-          oldest_acknowledged[restart_gen] : !restart_q[restart_gen][24];
+      assign dst_in_rewind_ok[restart_gen] = !aborted_q[restart_gen] &&
+          !in_abort_all[restart_gen] && (release_hit_q[restart_gen] ?
+          oldest_acknowledged[restart_gen] : !restart_q[restart_gen][24]);
     end
     for (restart_gen = IN_EPS + 1; restart_gen < 16; restart_gen = restart_gen + 1) begin : g_absent
       assign rewind_settled[restart_gen] = 1'b1;
