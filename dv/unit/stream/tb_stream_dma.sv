@@ -3070,6 +3070,122 @@ module tb_stream_dma;
     check(cut_transfers > 0, "no OUT load ended inside a descriptor");
   endtask
 
+  // Abort a stream IN ring with a descriptor in progress and none handed back, and request a
+  // rewind a given number of cycles later if the DMA allows it. Either the rewind wins and no
+  // status is written, or the abort writes the statuses and the rewind is refused. The context
+  // must point at the first byte that the host has not acknowledged, or past the aborted
+  // statuses, and the next load must send from there.
+  task automatic abort_rewind_once(input int ep, input int other, input int id, input int other_id,
+                                   input int delay, input int rdelay, input string what);
+    int unloads = unload_count[0][ep];
+    int first = streams[0][ep][id].consumer;
+    int lengths[3] = '{600, 3000, 100};
+    bit rewound = 0;
+    int consumer;
+    int offset;
+    int behind;
+    logic [31:0] status;
+    post(0, ep, id, lengths[0], 0);
+    post(0, ep, id, lengths[1], 0);
+    post(0, ep, id, lengths[2], 1);
+    publish(0, ep, id);
+    acks_left[ep] = 1;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    wait_filled(ep, in_slots, what);
+    post(0, other, other_id, 1500, 1);
+    publish(0, other, other_id);
+    hand_back_cycle = -1;
+    fork
+      serve_in(other, other_id, {what, ", endpoint 2"});
+      begin
+        while (other_load_cycle < 0) @(posedge clk);
+        other_load_cycle_seen = other_load_cycle;
+        while (cycle < other_load_cycle + delay) @(posedge clk);
+        command(0, ep, 5'b00001, id);
+        repeat (rdelay) @(posedge clk);
+        if (in_rewind_ok[ep]) begin
+          rewound = 1;
+          str_in_rewind[ep] <= 1;
+        end
+      end
+    join
+    check(hand_back_cycle < 0, $sformatf("%s: a descriptor was handed back", what));
+    repeat (2) @(posedge clk);
+    in_dropped[ep] = 1;
+    in_held[ep] = 0;
+    in_packets[ep].delete();
+    acks_left[ep] = -1;
+
+    // The abort halts the ring in either case
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    check(halt_reg(0, ep) == 4'b1001, $sformatf("%s: halt %b, expected cause 4", what,
+                                                halt_reg(0, ep)));
+    set_load(0, ep, 0, id);
+    wait_unload(0, ep, unloads, what);
+    consumer = get16(context_addr(0, ep, id) + 12);
+    offset = context_offset(ep, id);
+    behind = (consumer - first) & 16'hFFFF;
+    $display("tb_stream_dma: %s: rewind %b, context CONSUMER %0d OFFSET %0d (first %0d)", what,
+             rewound, consumer, offset, first);
+
+    // A rewind writes no status and keeps the acknowledged packet as OFFSET, an abort writes
+    // the held descriptor and the one in progress as aborted
+    if (rewound) begin
+      check(behind == 0 && offset == MAX_PACKET, $sformatf(
+            "%s: rewound context CONSUMER %0d OFFSET %0d, expected %0d and %0d", what, consumer,
+            offset, first, MAX_PACKET));
+      for (int k = 0; k < 3; k++) begin
+        status = get32(status_addr(ep, id, first + k) + 4);
+        check(!status[31], $sformatf("%s: status %0d written as %08x after the rewind", what, k,
+                                     status));
+      end
+    end else begin
+      check(behind == 2 && offset == 0, $sformatf(
+            "%s: aborted context CONSUMER %0d OFFSET %0d, expected %0d and 0", what, consumer,
+            offset, (first + 2) & 16'hFFFF));
+      check_status(0, ep, id, first, 3, 0, what);
+      check_status(0, ep, id, (first + 1) & 16'hFFFF, 3, (in_slots + 1) * MAX_PACKET - lengths[0],
+                   what);
+      status = get32(status_addr(ep, id, first + 2) + 4);
+      check(!status[31], $sformatf("%s: queued descriptor status %08x written", what, status));
+    end
+
+    // Clear the halt and take the rest of the transfer from the context
+    command(0, ep, 5'b00010, 0);
+    repeat (10) @(posedge clk);
+    check(halt_reg(0, ep) == 0, $sformatf("%s: halt not cleared", what));
+    if (behind <= 2 && offset < lengths[behind]) begin
+      streams[0][ep][id].consumer = consumer;
+      resume_in(ep, id, offset, 3 - behind, {what, ", resumed"});
+    end
+  endtask
+
+  task automatic run_in_abort_rewind();
+    int ep = 1;
+    int other = 2;
+    longint reach;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    setup_endpoint(0, other);
+    for (int id = 1; id <= 32; id++) setup_stream(0, ep, id, 3, $urandom % 65536);
+    for (int id = 1; id <= 32; id++) setup_stream(0, other, id, 3, $urandom % 65536);
+    @(posedge clk);
+    busy_pct = 0;
+    fixed_align = 0;
+    abort_handed(ep, other, 1, 1, "IN stream 1 aborted after a measured hand-back", 3000);
+    reach = hand_back_cycle - measured_load_cycle;
+    check(hand_back_cycle >= 0, "IN stream 1: no hand-back before the late abort");
+    $display("tb_stream_dma: hand-back %0d cycles after the load of endpoint 2", reach);
+
+    // Abort two cycles before the hand-back would come, then sweep the rewind
+    for (int rdelay = 0; rdelay <= 20 && reach > 0; rdelay++) begin
+      $display("tb_stream_dma: rewind %0d cycles after the abort", rdelay);
+      abort_rewind_once(ep, other, 2 + rdelay, 2 + rdelay, int'(reach) - 4, rdelay, $sformatf(
+                        "IN stream %0d, rewind %0d cycles after the abort", 2 + rdelay, rdelay));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "in";
     repeat (4) @(posedge clk);
@@ -3093,6 +3209,7 @@ module tb_stream_dma;
       "in_hand_back": run_in_hand_back();
       "in_hand_back_rewind": run_in_hand_back_rewind();
       "in_hand_back_abort": run_in_hand_back_abort();
+      "in_abort_rewind": run_in_abort_rewind();
       "in_hand_back_random": run_in_hand_back_random(30);
       "in_hand_back_eot": run_in_hand_back_eot();
       "in_hand_back_eot_error": run_in_hand_back_eot_error();
