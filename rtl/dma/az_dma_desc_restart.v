@@ -344,21 +344,15 @@ module az_dma_desc_restart #(
     end
   end
 
-  // Forget the held completions of a rewound ring only once every acknowledgement,
-  // completion and status write of it has reached the count. The ring is held and
-  // its completions are dropped from the rewind request on, so this takes a few
-  // cycles. No acknowledgement of a refused stream follows, so the count then stays
-  // below the oldest length. The protocol layer may rewind while the count is not
-  // negative.
   // Refuse the rewind of a ring from its abort to its next load. The abort writes the held
   // completions and the one in progress, so the count no longer starts at CONSUMER.
-  reg [15:0] aborted_q;
+  reg [IN_EPS:0] aborted_q;
   integer aborted_ep;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aborted_q <= 16'd0;
+      aborted_q <= {(IN_EPS + 1) {1'b0}};
     end else begin
-      for (aborted_ep = 0; aborted_ep < 16; aborted_ep = aborted_ep + 1) begin
+      for (aborted_ep = 0; aborted_ep <= IN_EPS; aborted_ep = aborted_ep + 1) begin
         if (ring_load_valid && ring_load_id == {1'b0, aborted_ep[3:0]}) begin
           aborted_q[aborted_ep] <= 1'b0;
         end else if (in_abort_all[aborted_ep]) begin
@@ -368,6 +362,12 @@ module az_dma_desc_restart #(
     end
   end
 
+  // Forget the held completions of a rewound ring only once every acknowledgement,
+  // completion and status write of it has reached the count. The ring is held and
+  // its completions are dropped from the rewind request on, so this takes a few
+  // cycles. No acknowledgement of a refused stream follows, so the count then stays
+  // below the oldest length. The protocol layer may rewind while the count is not
+  // negative.
   genvar restart_gen;
   generate
     for (restart_gen = 0; restart_gen <= IN_EPS; restart_gen = restart_gen + 1) begin : g_restart
