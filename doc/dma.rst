@@ -357,8 +357,8 @@ code, so an open packet holds the ends of at most eight held descriptors and
 the oldest of nine is always in a packet that the host can take. A
 completion therefore always finds room in the queue.
 
-While the count is not negative, ``dst_in_rewind_ok`` lets the protocol layer
-rewind. The rewind request (``str_in_rewind``) holds the ring, stops the IN
+While the count is not negative and the ring has not been aborted since its
+load, ``dst_in_rewind_ok`` lets the protocol layer rewind. The rewind request (``str_in_rewind``) holds the ring, stops the IN
 engine on it as an abort does, and takes the completions of the descriptors in
 progress without writing them. Acknowledgements and status writes of the ring
 still go on. Four cycles after the request, and once no acknowledgement,
