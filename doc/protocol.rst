@@ -967,8 +967,11 @@ stream_dma_in_hand_back    a started stream IN descriptor handed back while endp
                            ``_gap4`` abort a ring with a descriptor handed back behind held
                            completions and write ``CMD.CLEAR_HALT`` 0 to 4 cycles later,
                            which is ignored until the aborted status is written, and
-                           ``_abort_rewind_*`` rewind the ring 1, 3 or 6 cycles after such
-                           an abort, with no status written
+                           ``_abort_rewind_*`` ask for a rewind 1, 3 or 6 cycles after
+                           such an abort, which is refused, so the aborted statuses are
+                           written. ``stream_dma_in_abort_rewind`` asks for a rewind 0 to 20
+                           cycles after an abort with no descriptor handed back, and checks
+                           the same
 stream_dma_in_skip_*       the OFFSET of a load that no descriptor took: dropped at the
                            unload and at a disable (``_unload``, ``_abort``), and kept
                            through an abort while the stream stays loaded

@@ -503,7 +503,8 @@ module az_dma_desc #(
           (chan_fetch_error[1] ? (16'd1 << chan_ep[1]) : 16'd0);
     end
   end
-  wire [15:0] out_halt_abort = out_halt_parked & ~out_fetch_failed_q;
+  // The parked writer takes the halt also in the cycle of the hand-back itself
+  wire [15:0] out_halt_abort = halted_q[31:16] & ~out_fetch_failed_q;
 
   // ---------------------------------------------------------------------
   // Engine ports

@@ -99,6 +99,7 @@ module az_dma_desc_parked #(
   // The restart unit shows a hand-back a cycle late, so an abort in the hand-back cycle is
   // taken from the hand-back itself
   wire [15:0] in_parking = in_park ? (16'd1 << chan_ep[3:0]) : 16'd0;
+  wire [15:0] out_parking = out_park ? (16'd1 << chan_ep[7:4]) : 16'd0;
 
   // A handed-back IN descriptor is written once the restart unit shows it, which for a stream
   // ring waits for the ring's held completions. A rewind request holds the write back, and
@@ -179,8 +180,8 @@ module az_dma_desc_parked #(
       parked_addr_q <= {AXI_ADDR_W{1'b0}};
     end else begin
       if (out_park) park_ioc_q[chan_ep[7:4]] <= out_park_ioc;
-      park_abort_q <= (park_abort_q | ((out_abort_ring | out_close_all) & out_parked_all &
-          ~out_taking)) & ~parked_done;
+      park_abort_q <= (park_abort_q | (((out_abort_ring & (out_parked_all | out_parking)) |
+          (out_close_all & out_parked_all)) & ~out_taking)) & ~parked_done;
       park_close_q <= (park_close_q | (out_close_all & out_parked_all & ~out_taking)) &
           ~out_abort_ring & ~parked_done;
       if (in_park) in_park_ioc_q[chan_ep[3:0]] <= in_park_ioc;

@@ -3039,6 +3039,71 @@ module tb_dma;
     end
   endtask
 
+  // OUT 3's packet swept from the start of a CMD.ABORT of OUT 1 on, so that the abort meets the
+  // cycle in which OUT 1's descriptor in progress is parked for OUT 3. Whichever side of the park the abort falls on, the descriptor completes as aborted
+  // with the two packets it holds, and the ring halts with cause 4 once that status is written.
+  task automatic test_out_park_abort_sweep();
+    desc_t d0, d3;
+    byte packet[$];
+    longint area = HIGH + 64'h8_0000;
+    int index_1, index_3;
+    int hits = 0;
+    bit hit;
+    string what;
+    for (int offset = -8; offset < 8; offset++) begin
+      what = $sformatf("OUT 3's packet %0d cycles into the abort of OUT 1", offset);
+      $display("tb_dma: %s", what);
+      index_1 = producer[1][1];
+      index_3 = producer[1][3];
+      d0.addr = area + 3; d0.len = 8192; d0.ioc = 1; d0.eot = 0;
+      for (int n = 0; n < d0.len; n++) mem[mem_index(d0.addr+n)] = 8'hA5;
+      for (int p = 0; p < 2; p++) begin
+        packet = {};
+        for (int n = 0; n < 1024; n++) packet.push_back(8'($urandom));
+        out_queue[1].push_back(packet);
+      end
+      post(1, 1, d0);
+      while (out_queue[1].size() != 0) @(posedge clk);
+      repeat (200) @(posedge clk);
+
+      // Give OUT 3 a descriptor, then its packet a chosen number of cycles into the abort of OUT 1
+      d3.addr = HIGH + 64'hD_0005; d3.len = 2000; d3.ioc = 0; d3.eot = 0;
+      post(1, 3, d3);
+      repeat (50) @(posedge clk);
+      packet = {};
+      for (int n = 0; n < 100; n++) packet.push_back(8'($urandom));
+      hit = 0;
+      fork
+        begin
+          if (offset > 0) repeat (offset) @(posedge clk);
+          out_queue[3].push_back(packet);
+        end
+        begin
+          if (offset < 0) repeat (-offset) @(posedge clk);
+          command(1, 1, 5'b00001);
+        end
+        begin
+          repeat (400) begin
+            @(posedge clk);
+            if (u_dma.u_desc.g_chan[1].u_chan.park && u_dma.u_desc.abort_ring[17]) hit = 1;
+          end
+        end
+      join
+      hits += hit;
+      wait_halt_settled(1, 1, what);
+      if (halt(1, 1) !== 4'b1001) fail($sformatf("%s: halt 0x%x, expected cause 4", what, halt(1, 1)));
+      if (consumer(1, 1) != ((index_1 + 1) & 16'hFFFF))
+        fail($sformatf("%s: CONSUMER %0d, expected %0d", what, consumer(1, 1), index_1 + 1));
+      check_status(1, 1, index_1, 3, 2048, what);
+      wait_consumer(1, 3, index_3 + 1, {what, ", OUT 3"});
+      command(1, 1, 5'b00010);
+      repeat (20) @(posedge clk);
+      if (halt(1, 1) !== 4'b0000) fail($sformatf("%s: halt 0x%x after CLEAR_HALT", what, halt(1, 1)));
+    end
+    $display("tb_dma: the abort met the park cycle in %0d passes", hits);
+    if (hits == 0) fail("no abort reached the channel in the cycle of OUT 1's park");
+  endtask
+
   // A halt of OUT 1 from another cause while it is parked, forced at the descriptor unit's
   // context error input because the unit testbench has no stream protocol. The parked
   // descriptor completes as aborted with the bytes written, and its place is dropped.
@@ -3781,6 +3846,7 @@ module tb_dma;
       "out_mid_fetch_error": test_out_mid_fetch_error();
       "out_mid_disable": test_out_mid_disable();
       "out_mid_wb_error": test_out_mid_wb_error();
+      "out_park_abort_sweep": test_out_park_abort_sweep();
       "ep0_halt_setup": test_ep0_halt_setup();
       "wb_error_wait": test_wb_error_wait();
       "release_abort": test_release_abort();

@@ -3238,9 +3238,9 @@ module tb_stream_dma;
           "early clear: CONSUMER %0d, expected %0d", consumer_reg(0, ep), first + 2));
   endtask
 
-  // Abort a stream ring near the hand-back of its descriptor and rewind it a few cycles later.
-  // The rewind drops the handed-back descriptor like one in progress, and the halt shows and
-  // clears.
+  // Abort a stream ring near the hand-back of its descriptor and ask for a rewind a few cycles
+  // later. The abort ends the rewind permission until the next load, so the handed-back
+  // descriptor gets its aborted status, and the halt shows and clears.
   task automatic run_in_hand_back_abort_rewind();
     int ep = 1;
     int other = 2;
@@ -3303,19 +3303,19 @@ module tb_stream_dma;
              ep1_abort_cycle - other_load_cycle_seen,
              hand_back_cycle < 0 ? -1 : hand_back_cycle - other_load_cycle_seen, rewind_ok,
              halt_reg(0, ep), status);
-    check(rewind_ok, "abort and rewind: rewind not allowed");
+    check(!rewind_ok, "abort and rewind: rewind allowed after the abort");
     check(halt_reg(0, ep) == 4'b1001, $sformatf("abort and rewind: HALT %b, expected the abort shown",
                                                 halt_reg(0, ep)));
-    check(!status[31], $sformatf("abort and rewind: handed-back descriptor status %08x written",
-                                 status));
+    check(status[31] && status[27:24] == 4'd3, $sformatf(
+          "abort and rewind: handed-back descriptor status %08x, expected aborted", status));
     @(posedge clk);
     str_in_load[ep] <= 0;
     wait_unload(0, ep, unloads, "abort and rewind");
     str_in_rewind[ep] <= 0;
     streams[0][ep][id].consumer = get16(context_addr(0, ep, id) + 12);
-    check(streams[0][ep][id].consumer == ((first + 1) & 16'hFFFF), $sformatf(
-          "abort and rewind: context CONSUMER %0d, expected the handed-back descriptor %0d",
-          streams[0][ep][id].consumer, first + 1));
+    check(streams[0][ep][id].consumer == ((first + 2) & 16'hFFFF), $sformatf(
+          "abort and rewind: context CONSUMER %0d, expected past the handed-back descriptor %0d",
+          streams[0][ep][id].consumer, first + 2));
     command(0, ep, 5'b00010, 0);
     repeat (20) @(posedge clk);
     check(halt_reg(0, ep) == 0, $sformatf("abort and rewind: HALT %b after CLEAR_HALT",
