@@ -312,7 +312,7 @@ is the line that was run.
      - killed
    * - M17
      - dma
-     - ``az_dma_desc_chan.v:319``
+     - ``az_dma_desc_chan.v:329``
      - control
      - ``flushing_q <= 1'b0;``
      - ``flushing_q <= 1'b1;``
@@ -320,7 +320,7 @@ is the line that was run.
      - killed
    * - M18
      - dma
-     - ``az_dma_out.v:452``
+     - ``az_dma_out.v:486``
      - control
      - ``if (!seg_empty) begin``
      - ``if (seg_empty) begin``
@@ -336,7 +336,7 @@ is the line that was run.
      - killed
    * - M20
      - dma
-     - ``az_dma_out.v:212``
+     - ``az_dma_out.v:231``
      - data
      - ``wire [8:0] step_end = {1'b0, addr_low_q} + step_q;``
      - ``wire [8:0] step_end = {1'b0, addr_low_q} - step_q;``
@@ -344,7 +344,7 @@ is the line that was run.
      - killed
    * - M21
      - dma
-     - ``az_dma_out.v:398``
+     - ``az_dma_out.v:432``
      - data
      - ``wire [PTR_W-1:0] data_used = data_wr_q - data_rd_q;``
      - ``wire [PTR_W-1:0] data_used = data_wr_q + data_rd_q;``
@@ -352,7 +352,7 @@ is the line that was run.
      - killed
    * - M22
      - dma
-     - ``az_dma_desc_chan.v:415``
+     - ``az_dma_desc_chan.v:431``
      - data
      - ``assign fetch_beats = {2'b00, fetch_count_q, 1'b0};``
      - ``assign fetch_beats = {2'b00, fetch_count_q, 1'b1};``
