@@ -517,11 +517,6 @@ Weaknesses
    * - Status write errors on held rings
      - No test covers an AXI error of a status write on a stream or
        isochronous IN ring, whose completions are held.
-   * - Abort in a channel's release cycle
-     - From reading only: an abort or retire of a ring in the cycle in which
-       its channel releases it leaves the channel's abort flag set, so the
-       next ring the channel picks is released once without being served.
-       It is picked again later, and no run showed harm.
    * - OUT packet voided by a disable
      - A packet that a disable empties while the DMA reads it leaves out of
        every descriptor's length, but the words written before the disable
