@@ -358,13 +358,13 @@ the oldest of nine is always in a packet that the host can take. A
 completion therefore always finds room in the queue.
 
 While the count is not negative and the ring has not been aborted since its
-load, ``dst_in_rewind_ok`` lets the protocol layer rewind. The rewind request (``str_in_rewind``) holds the ring, stops the IN
-engine on it as an abort does, and takes the completions of the descriptors in
-progress without writing them. Acknowledgements and status writes of the ring
-still go on. Four cycles after the request, and once no acknowledgement,
-status write or written completion of the ring is in flight or still to reach
-the count, the held completions are forgotten and the dequeue index moves back
-over them. The ring
+load, ``dst_in_rewind_ok`` lets the protocol layer rewind. The rewind request
+(``str_in_rewind``) holds the ring, stops the IN engine on it as an abort
+does, and takes the completions of the descriptors in progress without writing
+them. Acknowledgements and status writes of the ring still go on. Four cycles
+after the request, and once no acknowledgement, status write or written
+completion of the ring is in flight or still to reach the count, the held
+completions are forgotten and the dequeue index moves back over them. The ring
 does not report itself idle before that, so the write-back that follows
 carries the rewound CONSUMER and the count as OFFSET. At the next load the
 first descriptor taken starts OFFSET bytes in, in a fresh packet, and its
