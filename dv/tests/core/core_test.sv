@@ -667,6 +667,7 @@ module tb_test #(
   `include "dv/tests/core/core_in_park.svh"
   `include "dv/tests/core/core_out_disable.svh"
   `include "dv/tests/core/core_post_race.svh"
+  `include "dv/tests/core/core_out_mid.svh"
   // Left out of the coverage build, whose C++ then redefines the AXI memory's struct types
 `ifndef VERILATOR
   `include "dv/tests/core/core_in_share.svh"
@@ -1038,6 +1039,15 @@ module tb_test #(
 
     end else if (name == "out_post_race") begin
       post_race(1'b0);
+
+    end else if (name == "out_mid_wait") begin
+      out_mid_wait(0);
+
+    end else if (name == "out_mid_late") begin
+      out_mid_wait(1);
+
+    end else if (name == "out_mid_abort") begin
+      out_mid_wait(2);
 
 `ifndef VERILATOR
     end else if (name == "in_share_random") begin
