@@ -151,6 +151,10 @@
             "%s: EP%0d CONSUMER %0d after the abort, expected %0d", what, MID_A, consumer,
             (first_index + 1) % 65536));
 
+      sw.check_descriptor(1'b0, MID_A, first_index, 1, 500);
+      mid_check_bytes($sformatf("%s: EP%0d descriptor %0d after the abort", what, MID_A,
+                                first_index), first_buffer, expected);
+
       // The next packet starts a new descriptor, and no byte of the old rest is written
       second_buffer = new_buffer(1000, 1'b1);
       second_index  = sw.put_descriptor(1'b0, MID_A, second_buffer, 1000, 1'b1, 1'b0);
