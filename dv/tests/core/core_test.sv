@@ -671,6 +671,7 @@ module tb_test #(
   `include "dv/tests/core/core_stream_handback.svh"
   `include "dv/tests/core/core_halt_park.svh"
   `include "dv/tests/core/core_stream_refuse.svh"
+  `include "dv/tests/core/core_out_mid.svh"
   // Left out of the coverage build, whose C++ then redefines the AXI memory's struct types
 `ifndef VERILATOR
   `include "dv/tests/core/core_in_share.svh"
@@ -1078,6 +1079,15 @@ module tb_test #(
 
     end else if (name == "stream_in_wait_abort") begin
       stream_in_wait(1'b1);
+
+    end else if (name == "out_mid_wait") begin
+      out_mid_wait(0);
+
+    end else if (name == "out_mid_late") begin
+      out_mid_wait(1);
+
+    end else if (name == "out_mid_abort") begin
+      out_mid_wait(2);
 
 `ifndef VERILATOR
     end else if (name == "in_share_random") begin
