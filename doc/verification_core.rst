@@ -456,6 +456,16 @@ Test                             Stimulus and check
                                  slot and the halt is cleared, the held 700-byte packet must land
                                  at the start of the new buffer with code 2, and d0's old buffer
                                  must be untouched past 2,048 bytes
+``out_mid_wait``                 bulk OUT endpoint a gets one 500-byte descriptor and a 1,000-byte
+                                 DP, and the descriptor completes with code 1 and the first 500
+                                 bytes. Endpoint b then gets a 2,000-byte descriptor and a
+                                 100-byte DP, which must complete with code 2 and 100 exact bytes
+                                 within 20 us of the host's ACK while a has nothing queued. a's
+                                 next 1,000-byte descriptor must then complete with code 2 and
+                                 bytes 500 to 999 of the DP. ``out_mid_late`` serves a second b
+                                 transfer first, and ``out_mid_abort`` aborts a while it waits:
+                                 a must not halt, and its next 300-byte DP must land at the
+                                 start of a new descriptor
 ================================ ==================================================================
 
 The results on the design of this release are in `Known issues
