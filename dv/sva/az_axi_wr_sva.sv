@@ -79,7 +79,8 @@ module az_axi_wr_sva #(
 
   // Every response takes exactly one owner entry and passes on once
   a_b_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding[1:0] == b_wr - b_rd);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding[1:0] == 2'(b_wr - b_rd + {1'b0, resp_valid}));
 
   a_b_once :
   assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid && axi_bready |=> resp_valid);

@@ -95,7 +95,7 @@ module az_axi_wr #(
   reg [1:0] w_buf_last_q;
   reg w_buf_wr_q;
   reg w_buf_rd_q;
-  reg [1:0] w_buf_count_q;
+  reg [1:0] w_buf_valid_q;
   reg b_valid_q;
   reg b_err_q;
   reg [B_ENTRY_W-1:0] b_entry_q;
@@ -138,11 +138,11 @@ module az_axi_wr #(
   wire head_inline = w_head[W_ENTRY_W-1];
   wire [5:0] head_beats = w_head[72+:6];
   wire w_allowed = (w_open_q != {COUNT_W{1'b0}});
-  wire w_slot_free = (w_buf_count_q != 2'd2);
+  wire w_slot_free = ~w_buf_valid_q[w_buf_wr_q];
   wire head_last = (w_beat_q == head_beats - 6'd1);
   wire w_load = w_allowed & w_slot_free & (head_inline | wd_valid);
   wire w_burst_end = w_load & head_last;
-  wire w_pop = (w_buf_count_q != 2'd0) & axi_wready;
+  wire w_pop = w_buf_valid_q[w_buf_rd_q] & axi_wready;
 
   assign wd_ready = w_allowed & w_slot_free & ~head_inline;
 
@@ -151,7 +151,7 @@ module az_axi_wr #(
       w_buf_last_q <= 2'b00;
       w_buf_wr_q <= 1'b0;
       w_buf_rd_q <= 1'b0;
-      w_buf_count_q <= 2'd0;
+      w_buf_valid_q <= 2'b00;
       w_beat_q <= 6'd0;
     end else begin
       if (w_load) begin
@@ -160,8 +160,9 @@ module az_axi_wr #(
         w_beat_q <= head_last ? 6'd0 : w_beat_q + 6'd1;
       end
       if (w_pop) w_buf_rd_q <= ~w_buf_rd_q;
-      if (w_load && !w_pop) w_buf_count_q <= w_buf_count_q + 2'd1;
-      else if (!w_load && w_pop) w_buf_count_q <= w_buf_count_q - 2'd1;
+      // Keep a valid flag per entry, so WREADY reaches each flag through one gate
+      if (w_pop) w_buf_valid_q[w_buf_rd_q] <= 1'b0;
+      if (w_load) w_buf_valid_q[w_buf_wr_q] <= 1'b1;
     end
   end
 
@@ -182,8 +183,9 @@ module az_axi_wr #(
       b_wr_q <= 2'd0;
       b_rd_q <= 2'd0;
     end else begin
-      if (take && !b_done) outstanding_q <= outstanding_q + 3'd1;
-      else if (!take && b_done) outstanding_q <= outstanding_q - 3'd1;
+      // Count a response off its registered copy, so BVALID reaches no counter
+      if (take && !b_valid_q) outstanding_q <= outstanding_q + 3'd1;
+      else if (!take && b_valid_q) outstanding_q <= outstanding_q - 3'd1;
       if (aw_done && !w_burst_end) w_open_q <= w_open_q + 3'd1;
       else if (!aw_done && w_burst_end) w_open_q <= w_open_q - 3'd1;
       if (take) begin
@@ -207,14 +209,16 @@ module az_axi_wr #(
   assign axi_awprot = 3'b000;
   assign axi_awvalid = aw_valid_q;
 
-  assign axi_wvalid = (w_buf_count_q != 2'd0);
+  assign axi_wvalid = w_buf_valid_q[w_buf_rd_q];
   assign axi_wdata = w_buf_data_q[w_buf_rd_q];
   assign axi_wstrb = w_buf_strb_q[w_buf_rd_q];
   assign axi_wlast = w_buf_last_q[w_buf_rd_q];
 
   // Take every response and pass it on a cycle later. The error flag and the
   // owner load in every cycle and count only beside resp_valid, so BVALID
-  // reaches one flop and the counters, not their enables.
+  // reaches one flop and the owner pointer, not their enables. The count of
+  // open bursts drops a cycle late, which only keeps BREADY high a cycle
+  // longer after the last response.
   assign axi_bready = (outstanding_q != {COUNT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
