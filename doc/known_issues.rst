@@ -497,11 +497,6 @@ Weaknesses
        lines aim at the first). ``in_halt_handback_gen2_large`` also passes on
        the RTL before the mend, because at Gen 2 its status poll comes after
        the late write response.
-   * - Rewind after an abort
-     - A DMA unit probe that rewinds a stream IN ring nine cycles after an
-       abort, with no descriptor handed back, fires the checker for a ring
-       rewound before a completed descriptor, on this release and the one
-       before. What the host and software would see then was not worked out.
    * - Fetch group of a parked OUT descriptor
      - From reading only: the fetch error that drops a parked OUT descriptor
        without a status write is recognised per ring. If the group read that
