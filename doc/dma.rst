@@ -44,11 +44,11 @@ Descriptor fetch and write-back
 
 The DMA has one descriptor channel for IN rings and one for OUT rings. A
 channel serves one ring at a time and picks the next ring with work in
-round-robin order. It fetches descriptors in groups of up to four, in one
-read burst that ends at the ring end or a 4 KB boundary, and it keeps at
-most four descriptors of the ring fetched or in progress. After the first
-group a channel gives its ring up at the next packet boundary if another ring
-of the same direction has work.
+round-robin order. It fetches descriptors in groups of up to four, in one read
+burst that ends at the ring end or a 4 KB boundary, and it keeps at most four
+descriptors of the ring fetched or in progress. After the first group a channel
+gives its ring up at the next packet boundary if another ring of the same
+direction has work.
 
 The descriptor engine ``az_dma_desc`` places each channel in an instance of
 ``az_dma_desc_chan``. The ring indices, halts and status reports are kept in
@@ -63,9 +63,7 @@ fetch index, the channel gives the ring up, even in the middle of a packet.
 The DMA keeps the place in the packet for each IN endpoint: the bytes already
 in the buffer slot and the bytes still held in the byte packer. When you queue
 the next descriptor, the ring competes for the channel again and the packet
-continues where it stopped. An abort of the ring, clearing ``CFG.ENABLE``, a
-hot or warm reset, a link down and every halt of the ring drop the kept place
-with the packet. An abort does not halt a ring that has no descriptor queued.
+continues where it stopped.
 
 An OUT ring that waits for software does not hold its channel either. When a
 packet runs past the ring's last descriptor, so that every descriptor you
@@ -74,32 +72,33 @@ packet. It does the same at the end of a descriptor inside a packet when its
 turn is over and another OUT ring has work. The rest of the packet stays in the
 OUT buffer, and the DMA keeps the place in the packet for each OUT endpoint.
 When the ring next gets the channel, the packet continues at the first byte of
-its next descriptor. An abort of the ring, clearing ``CFG.ENABLE``, a hot or
-warm reset, a link down and every halt of the ring drop the kept place, and the
-rest of the packet is never written (Abort). An abort does not halt a ring that
-has no descriptor queued.
+its next descriptor.
 
 An OUT ring whose descriptor in progress waits for the host's next packet
 gives up the OUT channel when another OUT ring has a packet to move. The DMA
-keeps the descriptor's place (the next byte address, the bytes left and the
-bytes already written), fetches the descriptor again when the ring next gets
-the channel, and continues it from that place. Every halt of the ring, an
-abort included, drops the kept place and completes the parked descriptor like
-one in progress: its status gets the aborted code and the bytes already
+parks the descriptor. It keeps the descriptor's place (the next byte address,
+the bytes left and the bytes already written), fetches the descriptor again
+when the ring next gets the channel, and continues it from that place.
+
+An abort of the ring (``CMD.ABORT``, a disable, a hot or warm reset or a link
+down) and every halt of it, whatever the cause, drop the kept IN or OUT packet
+of the ring and the place of its parked OUT descriptor. The rest of a dropped
+OUT packet is never written (Abort). The parked OUT descriptor is completed
+like one in progress: its status gets the aborted code and the bytes already
 written, ``CONSUMER`` moves past it and its ``IOC`` is honoured. The exception
 is an error response to the fetch of the parked descriptor itself, which halts
 the ring with ``HALT_CAUSE`` 1 without a status write, so ``CONSUMER`` stays on
 the descriptor and the bytes already written to its buffer are not reported.
-``STATUS.HALTED`` waits for the status write, and a ``CMD.CLEAR_HALT`` written
-before then is ignored. After the halt is cleared the ring continues with the
-descriptor at ``CONSUMER``, which starts at its first byte.
+After you clear the halt, the descriptor at ``CONSUMER``, or a new one that you
+write into its slot, takes the next packet from the first byte of its buffer.
 
 When a descriptor completes, the DMA writes its ``STATUS`` word (bytes 12 to
 15) with a single-beat write with byte strobes, so the rest of the descriptor
 is left as you wrote it. ``CONSUMER`` advances when the write response of the
-status returns, so a descriptor whose index is below ``CONSUMER`` always has
-its status in memory. If the descriptor has ``IOC`` set, the endpoint bit in
-``EP_IRQ_IN`` or ``EP_IRQ_OUT`` is set at the same time.
+status returns, so a descriptor whose index is below ``CONSUMER`` has its
+status in memory unless its status write got an error response (Errors). If the
+descriptor has ``IOC`` set, the endpoint bit in ``EP_IRQ_IN`` or ``EP_IRQ_OUT``
+is set at the same time.
 
 =========== ======================= =============================================
 Code        Name                    Meaning
@@ -147,19 +146,18 @@ previous one to be committed, which costs one AXI latency per packet.
 The IN engine takes a descriptor only when it can start filling a packet for
 it: a packet of the endpoint is open or kept, or the endpoint has a free fill
 slot and the engine's last packet has been committed. A ring whose next
-descriptor waits for a fill slot gives up the IN channel at the packet
-boundary when another IN ring has work, and the descriptor is fetched again
-when the ring next gets the channel. A descriptor that the engine has started
-and that waits for a fill slot between two of its packets, or before its
-zero-length packet, is parked in the same way when another IN ring has work.
-The DMA keeps the number of bytes it has moved, and the descriptor resumes at
-its next packet when it is fetched again. Its completion gives the whole
-length. An abort of the ring, any halt of it (a fetch error of the descriptor
-itself included) and, for EP0, a new SETUP complete a parked descriptor with
-the aborted code and the bytes it has moved, as for a descriptor in progress.
-``STATUS.HALTED`` waits for that status write, and a ``CMD.CLEAR_HALT`` written
-before then is ignored. Descriptors of isochronous rings are not parked once
-started.
+descriptor waits for a fill slot gives up the IN channel at the packet boundary
+when another IN ring has work, and the descriptor is fetched again when the
+ring next gets the channel. A descriptor that the engine has started and that
+waits for a fill slot between two of its packets, or before its zero-length
+packet, is handed back in the same way when another IN ring has work. It stays
+parked with the number of bytes it has moved, and it resumes at its next packet
+when it is fetched again. Its completion gives the whole length. This holds for
+bulk, interrupt, EP0 and stream rings, but a descriptor of an isochronous ring
+is never handed back once started. An abort of the ring, any halt of it (a
+fetch error of the descriptor itself included) and, for EP0, a new SETUP
+complete a handed-back descriptor with the aborted code and the bytes it has
+moved, as for a descriptor in progress.
 
 Isochronous IN
 --------------
@@ -215,33 +213,34 @@ AXI bursts
 
 Every burst is an INCR burst of 8-byte beats on ID 0. A data burst ends at the
 next 256-byte boundary of the buffer address or at the end of the packet or
-buffer, whichever comes first, so a burst is at most 32 beats and never
-crosses a 4 KB boundary. Bursts after the first of an aligned buffer are full
-256-byte bursts. At most four read bursts and four write bursts are
-outstanding, which the read and write channels each share between descriptor
-traffic and data. Status write-backs go ahead of data writes, and descriptor
-fetches ahead of data reads.
+buffer, whichever comes first, so a burst is at most 32 beats and never crosses
+a 4 KB boundary. Bursts after the first of an aligned buffer are full 256-byte
+bursts. At most four read bursts and four write bursts are outstanding, which
+the read and write channels each share between descriptor traffic and data.
+The DMA pairs each write response with its own burst, also when several arrive
+in consecutive cycles. Status write-backs go ahead of data writes, and
+descriptor fetches ahead of data reads.
 
 Abort
 -----
 
 An endpoint ring is aborted by ``CMD.ABORT``, by clearing ``CFG.ENABLE``, and
-for every ring at once by a hot reset, a warm reset or a link down. A ring
-that is idle and has no queued descriptors is not affected. Otherwise the DMA
-stops issuing bursts for the ring, waits for the bursts that are outstanding,
+for every ring at once by a hot reset, a warm reset or a link down. A ring that
+is idle and has no queued descriptors loses only a packet kept for it
+(Descriptor fetch and write-back) and does not halt. Otherwise the DMA stops
+issuing bursts for the ring, waits for the bursts that are outstanding,
 discards their read data and completes every descriptor in progress with the
-aborted code. An OUT packet whose write has begun is first written to its
-end, so that a descriptor holds all of a packet or none of it. When you clear
-``CFG.ENABLE``, the OUT buffer discards that packet at once. If the DMA has
-not read all of it by then, the descriptor's length ends where the packet
-began, and the bytes not yet read are never written, because the DMA issues
-no further burst for the packet and sends the rest of a burst already started
-with no byte strobes. A descriptor that the packet filled before the disable
-keeps its bytes. A partly filled IN packet is dropped, and the rest of an OUT
-packet that runs past the end of its descriptor is released from the OUT
-buffer unwritten. The ring is
-then halted with ``HALT_CAUSE`` 4. Descriptors that were fetched but not
-started stay queued in memory with their status untouched. Write
+aborted code. An OUT packet whose write has begun is first written to its end,
+so that a descriptor holds all of a packet or none of it. When you clear
+``CFG.ENABLE``, the OUT buffer discards that packet at once. If the DMA has not
+read all of it by then, the descriptor's length ends where the packet began,
+and the bytes not yet read are never written, because the DMA issues no further
+burst for the packet and sends the rest of a burst already started with no byte
+strobes. A descriptor that the packet filled before the disable keeps its
+bytes. A partly filled IN packet is dropped, and the rest of an OUT packet that
+runs past the end of its descriptor is released from the OUT buffer unwritten.
+The ring is then halted with ``HALT_CAUSE`` 4. Descriptors that were fetched
+but not started stay queued in memory with their status untouched. Write
 ``CMD.CLEAR_HALT`` to resume the ring from ``CONSUMER``.
 
 Whole packets already in the IN buffer are still sent. The partly filled
@@ -252,11 +251,12 @@ discards them, so clear it before you resume an OUT ring after a hot, warm or
 link reset.
 
 ``STATUS.HALTED`` is set only when the ring has left its channel and the status
-of every completed descriptor is in memory, including a parked descriptor that
-the halt completes, after an abort and after an error alike. Once HALTED reads
-1, ``CONSUMER`` does not move until you clear the halt, or on EP0 until a new
-SETUP clears it (Rings and doorbells), so you can reuse the ring from
-``CONSUMER`` at once.
+of every completed descriptor is in memory, including the aborted status of a
+handed-back or parked descriptor that the halt completes, after an abort and
+after an error alike. A ``CMD.CLEAR_HALT`` written before HALTED reads 1 is
+ignored. Once HALTED reads 1, ``CONSUMER`` does not move until you clear the
+halt, or on EP0 until a new SETUP clears it (Rings and doorbells), so you can
+reuse the ring from ``CONSUMER`` at once.
 
 Errors
 ------
@@ -267,20 +267,17 @@ aborted code and halts the ring with ``HALT_CAUSE`` 1. The data of an
 erroneous read is discarded. An error response to a descriptor fetch or a
 status write-back halts the ring with ``HALT_CAUSE`` 1 without a status write
 for that descriptor, unless the fetch is that of an IN descriptor handed back
-after its start (IN transfers). It stops the ring's descriptors in progress
-as an abort does. They complete with the aborted code and the bytes moved,
-and a partly filled IN packet is dropped, so the halt shows without waiting
-for the host to read or send a packet.
-``CONSUMER`` still moves past a descriptor whose status write-back got the
-error, and its status word is left as software wrote it. A malformed
-descriptor is completed with the descriptor error code and halts the ring with
-``HALT_CAUSE`` 2. Each of these events counts once in the AXI error or
-descriptor error class of the error log.
+after its start (IN transfers). ``CONSUMER`` still moves past a descriptor
+whose status write-back got the error, and its status word is left as software
+wrote it. A malformed descriptor is completed with the descriptor error code
+and halts the ring with ``HALT_CAUSE`` 2. Each of these events counts once in
+the AXI error or descriptor error class of the error log.
 
-When an IN ring stops on a malformed descriptor or a descriptor fetch error
-while it waits between descriptors with a packet partly filled, that packet is
-dropped as on an abort, and the other IN rings go on. On an ordinary IN ring
-its bytes can belong to descriptors that have already completed with success.
+A fetch or status write error stops the ring's descriptors in progress as an
+abort does. They complete with the aborted code and the bytes moved, and a
+partly filled IN packet is dropped, so the halt shows without waiting for the
+host to read or send a packet. A malformed descriptor drops a partly filled IN
+packet of its ring in the same way. The other IN rings go on.
 
 Bulk streams
 ------------
@@ -330,19 +327,18 @@ no other descriptor in that cycle.
 
 The IN channel takes no descriptor of a stream ring after the one with ``EOT``
 until the stream is unloaded or rewound. A started descriptor of a stream IN
-ring, the one with ``EOT`` included, is parked like that of a bulk ring when
-it waits for a fill slot and another IN ring has work. The ring stays loaded
-and does not report itself idle while the descriptor is parked, so the stream
-is not unloaded and competes for the IN channel again. Its parked place counts
-the bytes already placed in the IN buffer, while OFFSET counts the bytes that
-the host has acknowledged. The descriptor resumes after the bytes it placed,
-and its completion gives the whole length. A rewind drops a parked descriptor
-like one in progress: no status is written, the place is forgotten with the
-held completions, and the next load starts at OFFSET in a fresh packet. On an
-abort or a halt, the parked descriptor's aborted status, with the bytes it
-placed, is written after every held completion of the ring, so the statuses
-stay in ring order. A rewind requested before that write begins still drops
-the descriptor, and a rewind waits for a write that has begun.
+ring, the one with ``EOT`` included, is handed back like that of a bulk ring
+(IN transfers). The ring stays loaded and does not report itself idle while the
+descriptor is handed back, so the stream is not unloaded and competes for the
+IN channel again. The kept place counts the bytes already placed in the IN
+buffer, while OFFSET counts the bytes that the host has acknowledged. A
+refusal, a rewind and an abort treat a handed-back descriptor as one in
+progress, so they leave the same bytes, statuses, ``CONSUMER`` and OFFSET as
+without the hand-back. A rewind writes no status for it and forgets its place
+with the held completions, and the next load starts at OFFSET in a fresh
+packet. On an abort or a halt, its aborted status, with the bytes it placed, is
+written after every held completion of the ring, so the statuses stay in ring
+order.
 
 The IN channel counts the descriptors that the IN engine has taken and not
 completed. When these and the held ones of a stream ring reach nine, the ring
