@@ -784,10 +784,12 @@ ring base and the ring size read from the context. With bits 63:32 of
 sees for that endpoint. Context reads share the descriptor
 fetch port and write-backs share the status write port, each ahead of the
 descriptor engine's traffic, with one context read and one write-back in
-flight at a time. A stream ring is held in the descriptor engine, which then
-neither fetches nor hands out its descriptors and gives up its channel at
-the next packet boundary, in every step but a loaded stream, and after an IN
-descriptor with ``EOT`` has been taken.
+flight at a time. In every step but a loaded stream, a stream ring is held in
+the descriptor engine, which then neither fetches nor hands out its
+descriptors and gives up its channel at the next packet boundary. A loaded IN
+stream ring takes no descriptor after the one with ``EOT``, while that
+descriptor itself can still be handed back and fetched again (see `DMA
+<dma.rst>`_, Bulk streams).
 
 When a load completes, the ring's producer, dequeue and consumer indices are
 loaded from the context, the producer from a doorbell that arrived during
@@ -965,8 +967,8 @@ stream_dma_in_hand_back    a started stream IN descriptor handed back while endp
                            it or fail its fetch again, after which no descriptor of the next
                            transfer is taken in the same load. ``_clear_early_gap0`` to
                            ``_gap4`` abort a ring with a descriptor handed back behind held
-                           completions and write ``CMD.CLEAR_HALT`` 0 to 4 cycles later,
-                           which is ignored until the aborted status is written, and
+                           completions and write ``CMD.CLEAR_HALT`` 0, 1, 2 or 4 cycles
+                           later, which is ignored until the aborted status is written, and
                            ``_abort_rewind_*`` ask for a rewind 1, 3 or 6 cycles after
                            such an abort, which is refused, so the aborted statuses are
                            written. ``stream_dma_in_abort_rewind`` asks for a rewind 0 to 20
