@@ -430,7 +430,10 @@ Test                             Stimulus and check
                                  completes. When HALTED first reads 1 (cause 4) the descriptor's
                                  status must already read code 3 with 4,096 bytes and CONSUMER
                                  must be past it and stay there, and after ``CMD.CLEAR_HALT`` a new
-                                 descriptor at CONSUMER must be served
+                                 descriptor at CONSUMER must be served. ``_busy`` and ``_split``
+                                 are as for ``stream_in_wait_refuse``, and in ``_split`` the
+                                 second descriptor, whose status the abort leaves unwritten, must
+                                 be sent whole and complete with code 1 before the new one
 ``out_zlp_resp``                 bulk OUT with 512-byte packets and descriptors 30 (552 bytes) and
                                  31 (69 bytes). The host sends 512, 0 and 44 bytes while the
                                  memory holds its write responses, and then returns the four
@@ -797,9 +800,10 @@ large build (``_gen2_large``). The isochronous test sends its ITPs faster than
 one per 125 us, because the device finds its service intervals from the ITP's
 bus interval counter and not from time. The host partner sets the PP flag of the
 host's headers as they go out and makes their CRC-16 again, so the host engine
-needs no change for TD7.37. Stalls, aborts and AXI error responses appear only in
-``pending_responses`` and ``error_log``, and ``setup_during_fill`` ends a data stage
-by a new SETUP.
+needs no change for TD7.37. An endpoint stall appears only in ``pending_responses``.
+AXI error responses appear in ``error_log`` (buffer writes), ``in_halt_handback`` (a
+status write) and ``out_halt_park`` (a descriptor fetch), so no top-level test answers
+a buffer read with an error.
 
 The AXI memory takes the place of the quiet slave of the testbench top by
 forcing the controller's AXI inputs from the test module.
