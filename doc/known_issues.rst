@@ -381,6 +381,9 @@ Weaknesses
        first run again.
    * - Tests that do not show their fault
      - ``LINK_EVENT`` bit 19 is produced by unit tests only.
+       ``in_halt_handback_gen2_large`` cannot show an early HALTED, because
+       at Gen 2 its status poll comes after the late write response. The
+       Gen 1 lines of ``in_halt_handback`` show it.
    * - Recoveries in the protocol tests
      - Every protocol and DMA test of ``dv/tests/core/core.list``, and
        ``ecc_buffers`` and ``streams_rules``, compares at its end its U0
@@ -494,15 +497,15 @@ Weaknesses
        while another IN ring has work it is fetched again for each packet.
        ``stream_in_wait_refuse`` cannot show at the ports whether the host's
        refusal met the descriptor handed back or taken again (its ``_busy``
-       lines aim at the first). ``in_halt_handback_gen2_large`` also passes on
-       the RTL before the mend, because at Gen 2 its status poll comes after
-       the late write response.
+       lines aim at the first).
    * - Fetch group of a parked OUT descriptor
-     - From reading only: the fetch error that drops a parked OUT descriptor
-       without a status write is recognised per ring. If the group read that
-       fetches the parked descriptor again returns it correctly but a later
-       descriptor of the group gets the error before the engine has taken the
-       parked one, the parked descriptor is also dropped without a status.
+     - Only the error response to the parked descriptor's own fetch should
+       halt the ring without its status. The DMA does not tell that fetch
+       from the others of its group read, so if the parked descriptor arrives
+       correctly and a later descriptor of the same read gets the error before
+       the engine has taken the parked one, the parked descriptor also halts
+       the ring without a status, and the bytes already written to its buffer
+       are not reported. Found by reading, and no test covers it.
    * - Kept OUT packet
      - The rest of a kept OUT packet that an abort or halt drops is released
        from the buffer only while the OUT engine is between packets, so it
