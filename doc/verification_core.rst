@@ -553,10 +553,10 @@ Test                             Stimulus and check
 ================================ ==================================================================
 
 The lines of these tests are in a group of their own at the end of the list.
-On the design of this release every one of them fails, as below.
+Each of them fails on the RTL before its repair, as below.
 
 ================================== =================================================================
-Test                               First failure on this release
+Test                               First failure before the repair
 ================================== =================================================================
 ``repair_channel_take_small``      IN descriptor queue pointers out of order (bound checker of the
                                    descriptor engine), in the first IN round
