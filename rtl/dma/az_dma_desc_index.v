@@ -284,7 +284,9 @@ module az_dma_desc_index #(
     end
   end
 
-  // Show a halt once the ring has left its channel and every status is in memory
+  // Show a halt once the ring has left its channel and every status is in memory.
+  // An EP0 SETUP holds it back for its own cycle, because the retire of the
+  // descriptors that it aborts holds the halt only from the next cycle on.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       halt_shown_q <= {RINGS{1'b0}};
@@ -294,7 +296,8 @@ module az_dma_desc_index #(
           halt_shown_q[scan] <= 1'b0;
         end else if (!(chan_active[scan/16] && chan_ep[scan/16] == scan[3:0]) &&
                      dequeue_q[scan] == consumer_q[scan] && !resp_valid &&
-                     !park_abort[scan] && !ring_retiring[scan]) begin
+                     !park_abort[scan] && !ring_retiring[scan] &&
+                     !(ctl_setup_valid && scan[3:0] == 4'd0)) begin
           halt_shown_q[scan] <= 1'b1;
         end
       end

@@ -3438,6 +3438,75 @@ module tb_dma;
     if (halt(0, 0) !== 4'd0) fail("EP0 new data stage: ring halted");
   endtask
 
+
+  // A new SETUP arrives in the very cycle in which the halt of an EP0 IN ring
+  // would first show. The halt does not show yet when the SETUP is stored, so
+  // it must stay hidden until the queued descriptors are written, and HALTED
+  // must never read 1 while CONSUMER moves.
+  task automatic test_ep0_setup_show_race();
+    desc_t d;
+    byte data[$];
+    int first;
+    int shown_consumer = -1;
+    bit hit = 0;
+    longint start;
+    $display("tb_dma: SETUP in the cycle an EP0 IN halt would show");
+    setup_ring(0, 0, HIGH + 64'h5000, 3, 512);
+    first = producer[0][0];
+    repeat (4) @(posedge clk);
+    for (int k = 0; k < 3; k++) begin
+      d.addr = HIGH + 64'h6_0000 + 64'h1000 * k; d.len = 300; d.eot = 1; d.ioc = 1;
+      random_buffer(d.addr, d.len, data);
+      if (k == 0) begin err_lo = d.addr + 8; err_hi = err_lo + 1; end
+      post(0, 0, d, 0);
+    end
+    doorbell(0, 0, producer[0][0]);
+
+    // Drive the SETUP for the cycle whose edge would first show the halt
+    start = cycle;
+    while (cycle - start < 20000) begin
+      @(negedge clk);
+      if (u_dma.u_desc.u_index.halted_q[0] && !u_dma.u_desc.u_index.halt_shown_q[0] &&
+          !(u_dma.u_desc.u_index.chan_active[0] && u_dma.u_desc.u_index.chan_ep[0] == 4'd0) &&
+          u_dma.u_desc.u_index.dequeue_q[0] == u_dma.u_desc.u_index.consumer_q[0] &&
+          !u_dma.u_desc.u_index.resp_valid && !u_dma.u_desc.u_index.park_abort[0] &&
+          !u_dma.u_desc.u_index.ring_retiring[0]) begin
+        setup_valid = 1;
+        hit = 1;
+        @(negedge clk);
+        setup_valid = 0;
+        break;
+      end
+    end
+    err_lo = -1; err_hi = -1;
+    if (!hit) fail("EP0 SETUP race: the halt never came near showing");
+    $display("tb_dma: SETUP at cycle %0d, CONSUMER %0d, dequeue %0d, producer %0d", cycle,
+             consumer(0, 0), u_dma.u_desc.u_index.dequeue_q[0], producer[0][0]);
+
+    // Watch HALTED and CONSUMER while the queued descriptors are written
+    start = cycle;
+    while (cycle - start < 5000) begin
+      @(posedge clk);
+      if (halt(0, 0)[0] === 1'b1) begin
+        if (shown_consumer < 0) begin
+          shown_consumer = consumer(0, 0);
+          $display("tb_dma: HALTED reads 1 at +%0d, CONSUMER %0d", int'(cycle - start),
+                   shown_consumer);
+        end else if (consumer(0, 0) != shown_consumer) begin
+          fail($sformatf("EP0 SETUP race: CONSUMER moved from %0d to %0d while HALTED read 1",
+                         shown_consumer, consumer(0, 0)));
+          shown_consumer = consumer(0, 0);
+        end
+      end else begin
+        shown_consumer = -1;
+      end
+    end
+    $display("tb_dma: EP0 SETUP race: halt 0x%x, CONSUMER %0d (first %0d)", halt(0, 0),
+             consumer(0, 0), first);
+    if (((consumer(0, 0) - first - 3) & 16'hFFFF) != 0)
+      fail($sformatf("EP0 SETUP race: CONSUMER %0d, expected %0d", consumer(0, 0), first + 3));
+  endtask
+
   // The status write of an IN descriptor fails while the next one waits for a
   // fill slot that the host never frees: the halt must not wait for the host
   task automatic test_wb_error_wait();
@@ -3848,6 +3917,7 @@ module tb_dma;
       "out_mid_wb_error": test_out_mid_wb_error();
       "out_park_abort_sweep": test_out_park_abort_sweep();
       "ep0_halt_setup": test_ep0_halt_setup();
+      "ep0_setup_show_race": test_ep0_setup_show_race();
       "wb_error_wait": test_wb_error_wait();
       "release_abort": test_release_abort();
       "release_abort_out": test_release_abort_out();
