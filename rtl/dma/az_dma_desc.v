@@ -297,6 +297,8 @@ module az_dma_desc #(
   wire [15:0] iso_in;
   wire iso_hold;
   wire iso_wait;
+  wire [15:0] fail_wait_q;
+  wire [15:0] retire_iso_q;
   wire late_valid;
   wire late_take;
   wire [3:0] late_ep_q;
@@ -365,6 +367,8 @@ module az_dma_desc #(
       .ring_rewind(in_rewind_all),
       .in_abort_all(abort_ring[15:0]),
       .in_skip_drop(in_skip_drop),
+      .in_fail_wait(fail_wait_q),
+      .in_retire(retire_iso_q),
       .in_park(in_park),
       .in_moved(in_moved),
       .in_parked(in_parked),
@@ -642,6 +646,8 @@ module az_dma_desc #(
       .chan_done_ioc(chan_done_ioc[0]),
       .iso_hold(iso_hold),
       .iso_wait(iso_wait),
+      .fail_wait_q(fail_wait_q),
+      .retire_iso_q(retire_iso_q),
       .wb_busy((|chan_done_req) | parked_valid),
       .wb_req_ready(wb_req_ready),
       .late_valid(late_valid),

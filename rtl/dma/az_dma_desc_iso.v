@@ -35,6 +35,8 @@ module az_dma_desc_iso #(
     input wire chan_done_ioc,
     output wire iso_hold,
     output wire iso_wait,
+    output reg [15:0] fail_wait_q,
+    output reg [15:0] retire_iso_q,
 
     // Status write of the oldest held descriptor, after the other write-backs
     input wire wb_busy,
@@ -89,7 +91,6 @@ module az_dma_desc_iso #(
 
   reg [5:0] held_q[0:15];
   reg [31:0] held_ioc_q[0:15];
-  reg [15:0] retire_iso_q;
   reg [2:0] late_state_q;
   reg [15:0] late_index_q;
   reg [15:0] late_slot_q;
@@ -111,7 +112,10 @@ module az_dma_desc_iso #(
   // packets, until the channel has let the ring go
   wire [15:0] in_abort_all = {{(15 - IN_EPS) {1'b0}}, in_abort_ring};
   wire [15:0] iso_wait_ring = iso_wait ? (16'd1 << chan_ep) : 16'd0;
-  wire [15:0] retire_iso_set = hold_in & (in_abort_all | iso_wait_ring);
+  // Start the retire of a failing ring a cycle after its completion first waits. The stream
+  // rewind allowed in that first cycle then drops the completion before any held one is
+  // written, and the restart unit refuses a rewind from the next cycle on.
+  wire [15:0] retire_iso_set = hold_in & (in_abort_all | (iso_wait_ring & fail_wait_q));
   reg [15:0] retire_iso_busy;
   reg [3:0] retire_iso_pick;
   reg retire_iso_found;
@@ -176,6 +180,7 @@ module az_dma_desc_iso #(
         held_ioc_q[held_scan] <= 32'd0;
       end
       retire_iso_q <= 16'd0;
+      fail_wait_q <= 16'd0;
       iso_chan_q <= 1'b0;
       held_chan_q <= 1'b0;
       late_stream_q <= 1'b0;
@@ -192,6 +197,7 @@ module az_dma_desc_iso #(
       late_addr_q <= {AXI_ADDR_W{1'b0}};
     end else begin
       retire_iso_q <= retire_iso_set | (retire_iso_q & retire_iso_busy);
+      fail_wait_q  <= iso_wait_ring;
 
       // Count the held descriptors of each ring
       iso_chan_q <= hold_in[chan_ep];

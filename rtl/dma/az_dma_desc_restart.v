@@ -18,6 +18,12 @@ module az_dma_desc_restart #(
     input wire [15:0] ring_rewind,
     input wire [15:0] in_abort_all,
     input wire [15:0] in_skip_drop,
+    // Failing completions that wait behind held ones, of which only the IN rings present are
+    // read, and rings whose held ones are retired
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [15:0] in_fail_wait,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [15:0] in_retire,
 
     // Descriptor handed back by the IN channel, with the bytes it has moved
     input wire in_park,
@@ -146,7 +152,8 @@ module az_dma_desc_restart #(
   wire stream_release_taken = late_take & late_stream & ~release_void;
   wire [15:0] rewind_settled;
   assign stream_forget = ring_rewind & ~forgot_q & rewind_settled;
-  assign held_clear = stream_forget | in_abort_all | ~stream_in;
+  // The retire of a failing ring writes its held completions as aborted, as an abort does
+  assign held_clear = stream_forget | in_abort_all | in_retire | ~stream_in;
   // Take the hold from a register, off the engine's take. The engine needs three cycles
   // from one take to the next, and the hold follows a take two cycles later.
   assign stream_full_hold = full_hold_q;
@@ -352,8 +359,8 @@ module az_dma_desc_restart #(
     end
   end
 
-  // Refuse the rewind of a ring from its abort to its next load. The abort writes the held
-  // completions and the one in progress, so the count no longer starts at CONSUMER.
+  // Refuse the rewind of a ring from its abort or its failing completion to its next load. Both
+  // write the held completions as aborted, so the count no longer starts at CONSUMER.
   reg [IN_EPS:0] aborted_q;
   integer aborted_ep;
   always @(posedge clk or negedge rst_n) begin
@@ -363,7 +370,7 @@ module az_dma_desc_restart #(
       for (aborted_ep = 0; aborted_ep <= IN_EPS; aborted_ep = aborted_ep + 1) begin
         if (ring_load_valid && ring_load_id == {1'b0, aborted_ep[3:0]}) begin
           aborted_q[aborted_ep] <= 1'b0;
-        end else if (in_abort_all[aborted_ep]) begin
+        end else if (in_abort_all[aborted_ep] || in_retire[aborted_ep]) begin
           aborted_q[aborted_ep] <= 1'b1;
         end
       end
@@ -390,7 +397,8 @@ module az_dma_desc_restart #(
       // The count less a release not yet taken into it is not negative exactly when that
       // release's length is acknowledged
       assign dst_in_rewind_ok[restart_gen] = !aborted_q[restart_gen] &&
-          !in_abort_all[restart_gen] && (release_hit_q[restart_gen] ?
+          !in_abort_all[restart_gen] && !in_fail_wait[restart_gen] && !in_retire[restart_gen] &&
+          (release_hit_q[restart_gen] ?
           oldest_acknowledged[restart_gen] : !restart_q[restart_gen][24]);
     end
     for (restart_gen = IN_EPS + 1; restart_gen < 16; restart_gen = restart_gen + 1) begin : g_absent
