@@ -369,6 +369,20 @@ Weaknesses
        which the retry after Recovery brings
        (found by reasoning, not by a test). Each IN transfer costs one context
        read and one write-back.
+       An error completion behind held completions refuses the rewind and
+       empties the held queue (``stream_dma_in_error_*``). A refusal that the
+       protocol layer takes in the first cycle of the wait, before
+       ``dst_in_rewind_ok`` falls, drops the failing completion unwritten and
+       rewinds the ring as a refusal just before the error does, so the error
+       halts nothing until the descriptor is read again. That was found by
+       reasoning, not by a test. The count of acknowledged bytes is not reset by the error, so
+       when ``CMD.CLEAR_HALT`` resumes a stream that is still loaded, its
+       later held completions are released against a count that still
+       includes the bytes of the descriptors written as aborted, less the
+       bytes of the failed one. They can then be written before the host
+       has acknowledged them, or, where the count is short, not before the
+       unload waits for them. That was also found by reasoning, and no test
+       resumes a failed stream without an unload.
    * - Cut packets at Gen 2
      - The host partner drops a Gen 2 header, link command or overlong DPP
        that ends in idle fill when an ordered set of Recovery follows, so a

@@ -974,6 +974,13 @@ stream_dma_in_hand_back    a started stream IN descriptor handed back while endp
                            written. ``stream_dma_in_abort_rewind`` asks for a rewind 0 to 20
                            cycles after an abort with no descriptor handed back, and checks
                            the same
+stream_dma_in_error_*      a data read error behind two held completions, which are
+                           written with code 3 and length 0 before code 5 and
+                           ``HALT_CAUSE`` 1. A refusal (``_rewind``) is then not allowed
+                           to rewind, and ``_unload`` unloads without one. Both check the
+                           context and CONSUMER, and that the next stream of the endpoint
+                           writes its own length. Both failed before the held queue was
+                           emptied at such an error
 stream_dma_in_skip_*       the OFFSET of a load that no descriptor took: dropped at the
                            unload and at a disable (``_unload``, ``_abort``), and kept
                            through an abort while the stream stays loaded

@@ -3379,6 +3379,95 @@ module tb_stream_dma;
           "loaded abort: context OFFSET %0d after a whole transfer", context_offset(ep, id)));
   endtask
 
+  // A data read error behind held completions writes them as aborted and halts the ring. A
+  // refusal may not rewind the ring over them afterwards, and the next stream of the endpoint
+  // starts with no held completion left from this one.
+  task automatic run_in_error_rewind();
+    int ep = 1;
+    int id = 3;
+    int next_id = 4;
+    int unloads;
+    int first;
+    int next_first;
+    bit rewound = 0;
+    int refuse;
+    logic [31:0] status;
+    if (!$value$plusargs("REFUSE=%d", refuse)) refuse = 1;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    for (int stream = 1; stream <= 32; stream++) setup_stream(0, ep, stream, 3, $urandom % 65536);
+    @(posedge clk);
+
+    // Hold two completions in one packet and a half, then fail the read of the third's data
+    $display("tb_stream_dma: IN stream %0d, read error behind two held completions", id);
+    first = streams[0][ep][id].consumer;
+    post(0, ep, id, 700, 0);
+    post(0, ep, id, 300, 0);
+    post(0, ep, id, 1000, 1);
+    publish(0, ep, id);
+    err_lo = streams[0][ep][id].desc[(first+2)&16'hFFFF].addr;
+    err_hi = err_lo + 1000;
+    acks_left[ep] = 1;
+    in_packets[ep].delete();
+    unloads = unload_count[0][ep];
+    set_load(0, ep, 1, id);
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    check(halt_reg(0, ep) == 4'b0011, $sformatf("read error: halt %b, expected cause 1",
+                                                halt_reg(0, ep)));
+    for (int n = 0; n < 20000 && acks_left[ep] != 0; n++) @(posedge clk);
+    repeat (20) @(posedge clk);
+    err_lo = -1;
+    err_hi = -1;
+    check_status(0, ep, id, first, 3, 0, "read error, first held");
+    check_status(0, ep, id, (first + 1) & 16'hFFFF, 3, 0, "read error, second held");
+    status = get32(status_addr(ep, id, first + 2) + 4);
+    check(status[31] && status[27:24] == 4'd5, $sformatf(
+          "read error: failed descriptor status %08x, expected code 5", status));
+    check(consumer_reg(0, ep) == ((first + 3) & 16'hFFFF), $sformatf(
+          "read error: CONSUMER %0d, expected %0d", consumer_reg(0, ep), (first + 3) & 16'hFFFF));
+
+    // The host refuses the stream, or the transfer ends without a refusal. The protocol layer
+    // rewinds a refused stream only where the DMA allows.
+    $display("tb_stream_dma: %s after the read error, rewind allowed %b",
+             refuse ? "refusal" : "unload", in_rewind_ok[ep]);
+    check(!in_rewind_ok[ep], "read error: rewind allowed over completions written as aborted");
+    if (refuse && in_rewind_ok[ep]) begin
+      rewound = 1;
+      str_in_rewind[ep] <= 1;
+    end
+    repeat (2) @(posedge clk);
+    in_dropped[ep] = rewound;
+    in_held[ep] = 0;
+    in_packets[ep].delete();
+    acks_left[ep] = -1;
+    @(posedge clk);
+    str_in_load[ep] <= 0;
+    wait_unload(0, ep, unloads, "read error unload");
+    in_dropped[ep] = 0;
+    check(get16(context_addr(0, ep, id) + 12) == ((first + 3) & 16'hFFFF), $sformatf(
+          "read error unload: context CONSUMER %0d, expected %0d",
+          get16(context_addr(0, ep, id) + 12), (first + 3) & 16'hFFFF));
+    check(consumer_reg(0, ep) == ((first + 3) & 16'hFFFF), $sformatf(
+          "read error unload: CONSUMER %0d, expected %0d", consumer_reg(0, ep),
+          (first + 3) & 16'hFFFF));
+    check(halt_reg(0, ep) == 4'b0011, $sformatf("read error unload: halt %b, expected cause 1",
+                                                halt_reg(0, ep)));
+    check(u_dma.u_desc.held_count_all[4*ep+:4] == 0, $sformatf(
+          "read error unload: %0d completions still counted as held",
+          u_dma.u_desc.held_count_all[4*ep+:4]));
+
+    // Clear the halt and serve another stream of the endpoint, whose statuses carry its own lengths
+    command(0, ep, 5'b00010, 0);
+    repeat (10) @(posedge clk);
+    check(halt_reg(0, ep) == 0, $sformatf("read error: halt %b not cleared", halt_reg(0, ep)));
+    $display("tb_stream_dma: IN stream %0d after the read error", next_id);
+    next_first = streams[0][ep][next_id].consumer;
+    post(0, ep, next_id, 1500, 1);
+    publish(0, ep, next_id);
+    serve_in(ep, next_id, "IN stream after the read error");
+    check_status(0, ep, next_id, next_first, 1, 1500, "IN stream after the read error");
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "in";
     repeat (4) @(posedge clk);
@@ -3412,6 +3501,7 @@ module tb_stream_dma;
       "in_hand_back_clear_early": run_in_hand_back_clear_early();
       "in_hand_back_abort_rewind": run_in_hand_back_abort_rewind();
       "in_skip_abort_loaded": run_in_skip_abort_loaded();
+      "in_error_rewind": run_in_error_rewind();
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
     repeat (100) @(posedge clk);
