@@ -238,6 +238,18 @@ module tb_dma;
     return (err_lo >= 0) && (addr < err_hi) && (addr + bytes > err_lo);
   endfunction
 
+  // Fail only the read beats inside the error range, instead of the whole burst
+  bit err_by_beat = 0;
+
+  // Mark the read beats that get an error response
+  function automatic bit [31:0] read_error_beats(input longint addr, input int beats);
+    bit [31:0] marks = 0;
+    bit whole = in_error_range(addr, beats * 8);
+    for (int b = 0; b < beats; b++)
+      marks[b] = err_by_beat ? in_error_range(addr + 8 * b, 8) : whole;
+    return marks;
+  endfunction
+
   task automatic check_burst(input string kind, input logic [63:0] addr, input logic [7:0] len,
                              input logic [2:0] size, input logic [1:0] burst);
     if (size !== 3'd3 || burst !== 2'b01) fail($sformatf("%s burst type or size", kind));
@@ -252,6 +264,7 @@ module tb_dma;
     int beats;
     realtime due;
     bit err;
+    bit [31:0] err_beats;
   } burst_t;
 
   burst_t read_queue[$];
@@ -286,7 +299,8 @@ module tb_dma;
         burst.addr  = araddr;
         burst.beats = arlen + 1;
         burst.due   = $realtime + LATENCY_NS;
-        burst.err   = in_error_range(araddr, burst.beats * 8);
+        burst.err_beats = read_error_beats(araddr, burst.beats);
+        burst.err   = burst.err_beats != 0;
         read_queue.push_back(burst);
         axi_reads_open++;
         if (axi_reads_open > max_reads_open) max_reads_open = axi_reads_open;
@@ -312,7 +326,7 @@ module tb_dma;
         base = mem_index(head.addr + 8 * read_beat);
         rvalid <= 1;
         for (int b = 0; b < 8; b++) rdata[8*b+:8] <= mem[base+b];
-        rresp <= head.err ? 2'b10 : 2'b00;
+        rresp <= head.err_beats[read_beat] ? 2'b10 : 2'b00;
         rlast <= (read_beat == head.beats - 1);
         if (head.err && read_beat == 0) errors_returned++;
       end else if (rready) begin
@@ -3140,6 +3154,182 @@ module tb_dma;
     end
   endtask
 
+  // One pass of the group read error behind a parked OUT descriptor. OUT 1 is parked with d1
+  // queued behind d0, and the read that fetches both fails only d1's beats. The engine takes a
+  // descriptor in the cycle after its second beat, so CMD.ABORT of OUT 3, which has a kept
+  // packet, is given a chosen number of cycles after the read's address. The drop of OUT 3's
+  // packet then holds the engine's take back, and the error can reach d1 before d0 is taken.
+  task automatic out_park_group_pass(input int delay, input longint area, output bit hit);
+    desc_t d0, d1, only_3;
+    byte packet[$], packet_3[$];
+    int index_1 = producer[1][1], index_3;
+    int pulses;
+    bit taken = 0, seen = 0, read_seen = 0;
+    longint start;
+    string what = $sformatf("group read error behind a parked OUT descriptor, abort at %0d", delay);
+    $display("tb_dma: %s", what);
+    hit = 0;
+    d0.addr = area + 3; d0.len = 8192; d0.ioc = 1; d0.eot = 0;
+    park_out1(d0, what);
+
+    // Queue d1 behind the parked d0, with no packet for OUT 1 yet
+    d1.addr = area + 64'h6000; d1.len = 4096; d1.ioc = 0; d1.eot = 0;
+    for (int n = 0; n < d1.len; n++) mem[mem_index(d1.addr+n)] = 8'hC3;
+    post(1, 1, d1);
+
+    // Leave OUT 3 inside a packet that runs past its only descriptor
+    index_3 = producer[1][3];
+    only_3.addr = HIGH + 64'hE_0005; only_3.len = 500; only_3.ioc = 0; only_3.eot = 0;
+    for (int n = 0; n < 1024; n++) packet_3.push_back(8'($urandom));
+    out_queue[3].push_back(packet_3);
+    post(1, 3, only_3);
+    wait_consumer(1, 3, index_3 + 1, {what, ", OUT 3"});
+    repeat (200) @(posedge clk);
+    if (consumer(1, 1) != index_1) fail($sformatf("%s: OUT 1 moved without a packet", what));
+    if (out_queue[3].size() != 1) fail($sformatf("%s: OUT 3's packet left the buffer", what));
+    pulses = done_pulses[1][1];
+
+    // Fail only d1's two beats, and abort OUT 3 the chosen cycles after the read's address
+    err_by_beat = 1;
+    err_lo = desc_address(1, 1, index_1 + 1);
+    err_hi = err_lo + 16;
+    for (int n = 0; n < 700; n++) packet.push_back(8'($urandom));
+    out_queue[1].push_back(packet);
+    fork
+      begin
+        start = cycle;
+        while (!(arvalid && arready && araddr == desc_address(1, 1, index_1)) &&
+               cycle - start < 20000)
+          @(posedge clk);
+        read_seen = (cycle - start < 20000);
+        if (read_seen && arlen != 8'd3)
+          fail($sformatf("%s: d0 fetched in %0d beats, expected 4", what, arlen + 1));
+        repeat (delay) @(posedge clk);
+        command(1, 3, 5'b00001);
+      end
+      begin
+        start = cycle;
+        while (!seen && cycle - start < 20000) begin
+          @(posedge clk);
+          if (u_dma.u_desc.chan_fetch_error[1]) begin
+            seen = 1;
+            hit = !taken && !u_dma.u_desc.out_desc_take;
+          end
+          if (u_dma.u_desc.out_desc_take && u_dma.u_desc.out_desc_ep == 4'd1) taken = 1;
+        end
+      end
+    join
+    if (!read_seen) fail($sformatf("%s: no read of d0", what));
+    wait_halt_settled(1, 1, what);
+    err_by_beat = 0;
+    err_lo = -1;
+    err_hi = -1;
+    $display("tb_dma: %s, error before the take %0d", what, hit);
+
+    // Complete d0 with the bytes written, halt with cause 1 and leave CONSUMER on d1
+    if (halt(1, 1) !== 4'b0011) fail($sformatf("%s: halt 0x%x, expected cause 1", what, halt(1, 1)));
+    if (consumer(1, 1) != ((index_1 + 1) & 16'hFFFF))
+      fail($sformatf("%s: CONSUMER %0d, expected %0d", what, consumer(1, 1), index_1 + 1));
+    if (status_of(1, 1, index_1 + 1) !== 32'd0)
+      fail($sformatf("%s: d1 status 0x%08x written", what, status_of(1, 1, index_1 + 1)));
+    for (int n = 0; n < 700; n++)
+    if (mem[mem_index(d1.addr+n)] !== 8'hC3) begin
+      fail($sformatf("%s: d1 buffer written at offset %0d", what, n));
+      break;
+    end
+    if (hit) begin
+      check_status(1, 1, index_1, 3, 2048, what);
+      if (done_pulses[1][1] != pulses + 1) fail($sformatf("%s: no interrupt for d0's IOC", what));
+      if (out_queue[1].size() != 1) fail($sformatf("%s: the held packet left the buffer", what));
+      for (int n = 2048; n < 2048 + 700; n++)
+      if (mem[mem_index(d0.addr+n)] !== 8'hA5) begin
+        fail($sformatf("%s: old buffer written at offset %0d", what, n));
+        break;
+      end
+    end else if (status_of(1, 1, index_1) === 32'd0) begin
+      fail($sformatf("%s: d0 taken by the engine but not completed", what));
+    end
+
+    // Reuse OUT 1 from CONSUMER with the held packet, or a new one if d0 took it
+    if (out_queue[1].size() == 0) begin
+      packet = {};
+      for (int n = 0; n < 700; n++) packet.push_back(8'($urandom));
+      out_queue[1].push_back(packet);
+    end
+    reuse_out1(area + 64'h4001, packet, {what, ", reuse"});
+  endtask
+
+  // OUT 1 parked with d1 queued behind d0, and the read that fetches both fails only d0's second
+  // beat. The error is on the parked descriptor's own fetch, so the ring halts with no status
+  // and CONSUMER stays on d0.
+  task automatic test_out_park_group_own_error();
+    desc_t d0, d1;
+    byte packet[$];
+    longint area = HIGH + 64'h8_0000;
+    int index_1 = producer[1][1];
+    bit read_seen = 0;
+    longint start;
+    string what = "group read error on a parked OUT descriptor's own beat";
+    $display("tb_dma: %s", what);
+    d0.addr = area + 3; d0.len = 8192; d0.ioc = 1; d0.eot = 0;
+    park_out1(d0, what);
+    d1.addr = area + 64'h6000; d1.len = 4096; d1.ioc = 0; d1.eot = 0;
+    for (int n = 0; n < d1.len; n++) mem[mem_index(d1.addr+n)] = 8'hC3;
+    post(1, 1, d1);
+    repeat (200) @(posedge clk);
+
+    // Fail only the second beat of d0
+    err_by_beat = 1;
+    err_lo = desc_address(1, 1, index_1) + 8;
+    err_hi = err_lo + 8;
+    for (int n = 0; n < 700; n++) packet.push_back(8'($urandom));
+    out_queue[1].push_back(packet);
+    start = cycle;
+    while (halt(1, 1)[0] !== 1'b1 && cycle - start < 20000) begin
+      @(posedge clk);
+      if (arvalid && arready && araddr == desc_address(1, 1, index_1)) begin
+        read_seen = 1;
+        if (arlen != 8'd3)
+          fail($sformatf("%s: d0 fetched in %0d beats, expected 4", what, arlen + 1));
+      end
+    end
+    repeat (2000) @(posedge clk);
+    err_by_beat = 0;
+    err_lo = -1;
+    err_hi = -1;
+    if (!read_seen) fail($sformatf("%s: no read of d0", what));
+    if (halt(1, 1) !== 4'b0011) fail($sformatf("%s: halt 0x%x, expected cause 1", what, halt(1, 1)));
+    if (consumer(1, 1) != index_1)
+      fail($sformatf("%s: CONSUMER %0d, expected %0d", what, consumer(1, 1), index_1));
+    if (status_of(1, 1, index_1) !== 32'd0)
+      fail($sformatf("%s: status 0x%08x written", what, status_of(1, 1, index_1)));
+    if (status_of(1, 1, index_1 + 1) !== 32'd0)
+      fail($sformatf("%s: d1 status 0x%08x written", what, status_of(1, 1, index_1 + 1)));
+    if (out_queue[1].size() != 1) fail($sformatf("%s: the held packet left the buffer", what));
+
+    reuse_out1(area + 64'h4001, packet, {what, ", reuse"});
+    for (int n = 2048; n < 2048 + 700; n++)
+    if (mem[mem_index(d0.addr+n)] !== 8'hA5) begin
+      fail($sformatf("%s: old buffer written at offset %0d", what, n));
+      break;
+    end
+  endtask
+
+  // Sweep the abort of OUT 3 across the return of the group read, and require that the error
+  // reaches d1 before the engine takes d0 in at least one pass
+  task automatic test_out_park_group_error();
+    int hits = 0;
+    bit hit;
+    for (int delay = 160; delay < 190; delay += 2) begin
+      // Give each pass its own watchdog span
+      watchdog_limit = cycle + 200000;
+      out_park_group_pass(delay, HIGH + 64'h8_0000, hit);
+      hits += hit;
+    end
+    $display("tb_dma: the error reached d1 before the take of d0 in %0d passes", hits);
+    if (hits == 0) fail("no pass failed d1 before the engine took d0");
+  endtask
+
   // Start a packet on OUT 1 with one 500-byte descriptor, which completes with success and
   // leaves OUT 1 waiting for software inside the packet
   task automatic start_out1_mid(input longint addr, input int len, output byte packet[$],
@@ -3907,6 +4097,8 @@ module tb_dma;
       "halt_handback": test_halt_handback();
       "out_park_fetch_error": test_out_park_fetch_error();
       "out_park_halt": test_out_park_halt();
+      "out_park_group_error": test_out_park_group_error();
+      "out_park_group_own_error": test_out_park_group_own_error();
       "kept_fetch_error": kept_halt(0);
       "kept_malformed": kept_halt(1);
       "kept_write_error": kept_halt(2);
