@@ -262,6 +262,10 @@ module az_dma_desc #(
   wire [1:0] chan_done_ioc;
   wire [1:0] chan_done_take;
   wire [1:0] chan_fetch_error;
+  // Only the OUT channel's bit is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] chan_fetch_error_oldest;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] chan_desc_error;
   wire [1:0] chan_desc_valid;
   wire [63:0] chan_desc_addr[0:1];
@@ -458,6 +462,7 @@ module az_dma_desc #(
           .fetch_rd_err(fetch_rd_err),
           .fetch_rd_tag(fetch_rd_tag),
           .fetch_error(chan_fetch_error[channel]),
+          .fetch_error_oldest(chan_fetch_error_oldest[channel]),
           .done_valid(chan_done_valid[channel]),
           .done_take(chan_done_take[channel]),
           .done_addr(done_addr),
@@ -491,7 +496,8 @@ module az_dma_desc #(
 
   // Drop the kept place of an OUT ring that halts. The descriptor completes as aborted with the
   // bytes written, except on the fetch error of the parked descriptor itself, which leaves
-  // CONSUMER on it with no status write.
+  // CONSUMER on it with no status write. The parked descriptor is the ring's oldest, so an
+  // error on a later descriptor of its group read completes it like any other halt.
   wire [15:0] out_parked_all = {{(15 - OUT_EPS) {1'b0}}, out_parked};
   wire [15:0] out_halt_parked = halted_q[31:16] & out_parked_all;
   reg [15:0] out_fetch_failed_q;
@@ -500,7 +506,7 @@ module az_dma_desc #(
       out_fetch_failed_q <= 16'd0;
     end else begin
       out_fetch_failed_q <= (out_fetch_failed_q & out_parked_all) |
-          (chan_fetch_error[1] ? (16'd1 << chan_ep[1]) : 16'd0);
+          (chan_fetch_error_oldest[1] ? (16'd1 << chan_ep[1]) : 16'd0);
     end
   end
   // The parked writer takes the halt also in the cycle of the hand-back itself

@@ -54,6 +54,7 @@ module az_dma_desc_chan #(
     input wire fetch_rd_err,
     input wire fetch_rd_tag,
     output wire fetch_error,
+    output wire fetch_error_oldest,
 
     // Completions
     output wire done_valid,
@@ -422,6 +423,8 @@ module az_dma_desc_chan #(
   assign done_len = self_complete ? 24'd0 : engine_done_len;
   assign done_ioc = entry_ioc[oldest];
   assign fetch_error = beat_here & fetch_rd_err & ~fetch_err_q;
+  // With no entry open the failed beat is of the descriptor at the ring's dequeue index
+  assign fetch_error_oldest = fetch_error & (wr_q == done_q);
   assign desc_error = self_complete & done_take;
 
   assign active = active_q;
