@@ -369,20 +369,20 @@ Weaknesses
        which the retry after Recovery brings
        (found by reasoning, not by a test). Each IN transfer costs one context
        read and one write-back.
-       An error completion behind held completions refuses the rewind and
+   * - Stream IN error behind held completions
+     - An error completion behind held completions refuses the rewind and
        empties the held queue (``stream_dma_in_error_*``). A refusal that the
-       protocol layer takes in the first cycle of the wait, before
-       ``dst_in_rewind_ok`` falls, drops the failing completion unwritten and
-       rewinds the ring as a refusal just before the error does, so the error
-       halts nothing until the descriptor is read again. That was found by
-       reasoning, not by a test. The count of acknowledged bytes is not reset by the error, so
-       when ``CMD.CLEAR_HALT`` resumes a stream that is still loaded, its
-       later held completions are released against a count that still
-       includes the bytes of the descriptors written as aborted, less the
-       bytes of the failed one. They can then be written before the host
-       has acknowledged them, or, where the count is short, not before the
-       unload waits for them. That was also found by reasoning, and no test
-       resumes a failed stream without an unload.
+       protocol layer takes in the first cycle of the wait drops the failing
+       completion unwritten and rewinds the ring, as a refusal just before
+       the error does, so the error halts nothing until the descriptor is
+       read again. The count of acknowledged bytes is not reset by the error,
+       so when ``CMD.CLEAR_HALT`` resumes a stream that is still loaded, its
+       later held completions are released against a count that still holds
+       the bytes of the descriptors written as aborted, less those of the
+       failed one. They can then be written before the host has acknowledged
+       them, or, where the count is short, not before the unload waits for
+       them. Both were found by reasoning, and no test resumes a failed
+       stream without an unload.
    * - Cut packets at Gen 2
      - The host partner drops a Gen 2 header, link command or overlong DPP
        that ends in idle fill when an ordered set of Recovery follows, so a
@@ -512,14 +512,6 @@ Weaknesses
        ``stream_in_wait_refuse`` cannot show at the ports whether the host's
        refusal met the descriptor handed back or taken again (its ``_busy``
        lines aim at the first).
-   * - Fetch group of a parked OUT descriptor
-     - Only the error response to the parked descriptor's own fetch should
-       halt the ring without its status. The DMA does not tell that fetch
-       from the others of its group read, so if the parked descriptor arrives
-       correctly and a later descriptor of the same read gets the error before
-       the engine has taken the parked one, the parked descriptor also halts
-       the ring without a status, and the bytes already written to its buffer
-       are not reported. Found by reading, and no test covers it.
    * - Kept OUT packet
      - The rest of a kept OUT packet that an abort or halt drops is released
        from the buffer only while the OUT engine is between packets, so it
