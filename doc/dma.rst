@@ -323,7 +323,13 @@ is full and the last ends the transfer. Once the count reaches the length of
 the oldest held descriptor, its status is written by the held-status writer,
 after the channels' completions. In the cycle after that write the count goes
 down by its length and the descriptor leaves the queue, and the ring releases
-no other descriptor in that cycle.
+no other descriptor in that cycle. A completion of the ring with an error or
+aborted code is written only after its partly filled packet is dropped, and
+the next descriptor starts in a fresh packet. Its write therefore sets the
+count to minus the bytes that the host will still acknowledge for the ring's
+whole packets in the IN buffer, at the maximum packet size each. A stream that
+``CMD.CLEAR_HALT`` resumes while it is still loaded then counts from the first
+byte of its next descriptor.
 
 The IN channel takes no descriptor of a stream ring after the one with ``EOT``
 until the stream is unloaded or rewound. A started descriptor of a stream IN

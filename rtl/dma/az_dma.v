@@ -478,6 +478,8 @@ module az_dma #(
       .prot_in_ack_valid(prot_in_ack_valid),
       .prot_in_ack_ep(prot_in_ack_ep),
       .prot_in_ack_release(prot_in_ack_release),
+      .in_commit(dib_valid & dib_ready & dib_commit),
+      .in_commit_ep(dib_ep),
       .dma_in_restart(dma_in_restart),
       .dst_in_rewind_ok(dst_in_rewind_ok),
       .dma_ep_in_consumer(dma_ep_in_consumer),

@@ -58,10 +58,12 @@ module az_dma_desc #(
     output wire [31:0] ring_idle,
     output wire [31:0] ring_empty,
 
-    // Restart point of each IN stream ring, and host acknowledgements that move it
+    // Restart point of each IN stream ring, and the acknowledgements and commits that move it
     input wire prot_in_ack_valid,
     input wire [3:0] prot_in_ack_ep,
     input wire [4:0] prot_in_ack_release,
+    input wire in_commit,
+    input wire [3:0] in_commit_ep,
     output wire [24*(IN_EPS+1)-1:0] dma_in_restart,
     output wire [IN_EPS:0] dst_in_rewind_ok,
 
@@ -384,6 +386,8 @@ module az_dma_desc #(
       .prot_in_ack_valid(prot_in_ack_valid),
       .prot_in_ack_ep(prot_in_ack_ep),
       .prot_in_ack_release(prot_in_ack_release),
+      .in_commit(in_commit),
+      .in_commit_ep(in_commit_ep),
       .chan_active(chan_active[0]),
       .chan_ep(chan_ep[0]),
       .chan_done_len(chan_done_len[0]),

@@ -38,10 +38,12 @@ module az_dma_desc_restart #(
     output wire [23:0] in_park_query_len,
     input wire [15:0] in_parked_done,
 
-    // Host acknowledgements of IN packets
+    // Host acknowledgements of IN packets, and packets committed to the IN buffer
     input wire prot_in_ack_valid,
     input wire [3:0] prot_in_ack_ep,
     input wire [4:0] prot_in_ack_release,
+    input wire in_commit,
+    input wire [3:0] in_commit_ep,
 
     // IN channel, its completions and the held-status writer
     input wire chan_active,
@@ -116,11 +118,18 @@ module az_dma_desc_restart #(
   reg [23:0] done_len_q;
   reg [15:0] release_hit_q;
   reg [15:0] release_shift_q;
+  reg [15:0] commit_hit_q;
+  reg [10:0] commit_bytes_q;
+  reg [15:0] unacked_q[0:15];
+  reg [15:0] rebase_hit_q;
 
   wire [32*16-1:0] restart_cfg_all = {{(32 * (15 - IN_EPS)) {1'b0}}, reg_ep_in_cfg};
   wire [10:0] ack_cfg_max_packet = restart_cfg_all[32*prot_in_ack_ep+CFG_MAXP_LSB+:CFG_MAXP_W];
   wire [10:0] ack_max_packet = (ack_cfg_max_packet == 11'd0 || ack_cfg_max_packet > 11'd1024) ?
       11'd1024 : ack_cfg_max_packet;
+  wire [10:0] commit_cfg_max_packet = restart_cfg_all[32*in_commit_ep+CFG_MAXP_LSB+:CFG_MAXP_W];
+  wire [10:0] commit_max_packet = (commit_cfg_max_packet == 11'd0 ||
+      commit_cfg_max_packet > 11'd1024) ? 11'd1024 : commit_cfg_max_packet;
   // Handed-back descriptors that no engine has taken again. The one of a stream ring is shown
   // only once the ring's held completions are taken for writing, so that an abort writes them
   // first, in ring order.
@@ -161,6 +170,13 @@ module az_dma_desc_restart #(
   // idle to the stream contexts
   assign rewind_waiting = (ring_rewind & ~forgot_q) | (stream_in & parked_here);
 
+  // Count the bytes that the host will still acknowledge for the whole packets of each ring in
+  // the IN buffer, at the maximum packet size each, as the acknowledgements count them. An error
+  // or abort completion of a stream ring drops its partly filled packet, so the next descriptor
+  // starts in a fresh packet, and the written completion sets the count to minus these bytes.
+  wire [16:0] unacked_sum[0:15];
+  wire [15:0] unacked_next[0:15];
+  wire [24:0] rebase_count[0:15];
   wire [3:0] held_at[0:15];
   wire [15:0] oldest_acknowledged;
   genvar stream_gen;
@@ -187,6 +203,15 @@ module az_dma_desc_restart #(
       // that cycle, in which the oldest length is still the released one.
       assign stream_head_len[24*stream_gen+:24] = held_len_q[HELD_DEPTH*stream_gen];
       assign held_count_all[4*stream_gen+:4] = held_count_q[stream_gen];
+      // Take acknowledgements beyond the committed packets as none left, to avoid a wrap
+      wire [15:0] commit_term = commit_hit_q[stream_gen] ? {5'd0, commit_bytes_q} : 16'd0;
+      wire [15:0] ack_term = ack_hit_q[stream_gen] ? ack_bytes_q : 16'd0;
+      assign unacked_sum[stream_gen] = {1'b0, unacked_q[stream_gen]} + {1'b0, commit_term} -
+          {1'b0, ack_term};
+      assign unacked_next[stream_gen] = unacked_sum[stream_gen][16] ? 16'd0 :
+          unacked_sum[stream_gen][15:0];
+      assign rebase_count[stream_gen] = {9'd0, ack_term} - {9'd0, unacked_q[stream_gen]} -
+          {9'd0, commit_term};
       // A completion that meets the release of the oldest goes one place lower
       assign held_at[stream_gen] = held_count_q[stream_gen] - {3'd0, release_hit_q[stream_gen]};
       assign oldest_acknowledged[stream_gen] = !restart_q[stream_gen][24] &&
@@ -233,6 +258,12 @@ module az_dma_desc_restart #(
       done_len_q <= 24'd0;
       release_hit_q <= 16'd0;
       release_shift_q <= 16'd0;
+      commit_hit_q <= 16'd0;
+      commit_bytes_q <= 11'd0;
+      rebase_hit_q <= 16'd0;
+      for (restart_ep = 0; restart_ep < 16; restart_ep = restart_ep + 1) begin
+        unacked_q[restart_ep] <= 16'd0;
+      end
     end else begin
       // Take acknowledgements, written completions and released lengths through
       // registers, with their rings decoded, to keep the product, the length and
@@ -245,6 +276,10 @@ module az_dma_desc_restart #(
       ack_bytes_q <= ack_release_q * ack_max_packet_q;
       done_hit_q <= done_written ? 16'd1 << chan_ep : 16'd0;
       done_len_q <= chan_done_len;
+      // Every completion of a stream ring written at once has an error or aborted code
+      rebase_hit_q <= done_written ? stream_in & (16'd1 << chan_ep) : 16'd0;
+      commit_hit_q <= in_commit ? stream_in & (16'd1 << in_commit_ep) : 16'd0;
+      commit_bytes_q <= commit_max_packet;
       release_hit_q <= stream_release_taken && !held_clear[late_ep_q] ? 16'd1 << late_ep_q : 16'd0;
       // Shift the lengths from a copy, to keep their wide enables off the count's adder. A
       // shift of a queue emptied in the same cycle is harmless.
@@ -265,7 +300,21 @@ module az_dma_desc_restart #(
 
       for (restart_ep = 0; restart_ep < 16; restart_ep = restart_ep + 1) begin
         if (ring_load_valid && ring_load_id == {1'b0, restart_ep[3:0]}) begin
-          restart_q[restart_ep] <= {1'b0, ring_load_offset};
+          unacked_q[restart_ep] <= 16'd0;
+        end else begin
+          unacked_q[restart_ep] <= unacked_next[restart_ep];
+        end
+      end
+
+      // Start the count after a written error or abort completion of a stream ring at the
+      // acknowledgements still due for the packets before it. The written completion's length
+      // and any release in that cycle belong to the descriptors before it.
+      for (restart_ep = 0; restart_ep < 16; restart_ep = restart_ep + 1) begin
+        if ((ring_load_valid && ring_load_id == {1'b0, restart_ep[3:0]}) ||
+            rebase_hit_q[restart_ep]) begin
+          restart_q[restart_ep] <= rebase_hit_q[restart_ep] && !(ring_load_valid &&
+              ring_load_id == {1'b0, restart_ep[3:0]}) ? rebase_count[restart_ep] :
+              {1'b0, ring_load_offset};
         end else begin
           restart_q[restart_ep] <= restart_q[restart_ep] +
               (ack_hit_q[restart_ep] ? {9'd0, ack_bytes_q} : 25'd0) -
