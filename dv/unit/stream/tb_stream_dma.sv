@@ -3468,6 +3468,122 @@ module tb_stream_dma;
     check_status(0, ep, next_id, next_first, 1, 1500, "IN stream after the read error");
   endtask
 
+  // A data read error, then CMD.CLEAR_HALT and a new descriptor while the stream stays loaded.
+  // The error comes behind two held completions, the host acknowledging their whole packets
+  // before the resume or only after it (LATE=1), or inside a lone descriptor whose partly
+  // filled packet holds some of its bytes (PARTIAL=1), before a new descriptor whose last
+  // packet is one byte short. The new descriptor's status waits for the host to acknowledge its
+  // own packets, and is written once it has, and the stream still unloads.
+  task automatic run_in_error_resume();
+    int ep = 1;
+    int id = 5;
+    int first;
+    int failed;
+    int unloads;
+    int late;
+    int partial;
+    int whole;
+    int next_len;
+    int sizes[$];
+    logic [31:0] status;
+    if (!$value$plusargs("LATE=%d", late)) late = 0;
+    if (!$value$plusargs("PARTIAL=%d", partial)) partial = 0;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    for (int stream = 1; stream <= 32; stream++) setup_stream(0, ep, stream, 3, $urandom % 65536);
+    @(posedge clk);
+
+    // Fail a descriptor without EOT, so that the ring takes more descriptors of the transfer
+    first = streams[0][ep][id].consumer;
+    if (partial) begin
+      $display("tb_stream_dma: IN stream %0d, read error inside a descriptor, resumed loaded", id);
+      failed = first;
+      whole = 1;
+      fixed_align = 5;
+      post(0, ep, id, 1000, 0);
+      err_lo = streams[0][ep][id].desc[failed].addr + 600;
+      next_len = 2 * MAX_PACKET - 1;
+    end else begin
+      $display("tb_stream_dma: IN stream %0d, read error behind held completions, resumed loaded%s",
+               id, late ? ", acknowledged late" : "");
+      failed = (first + 2) & 16'hFFFF;
+      whole = 2;
+      post(0, ep, id, 2 * MAX_PACKET + 76, 0);
+      post(0, ep, id, 300, 0);
+      post(0, ep, id, 1000, 0);
+      err_lo = streams[0][ep][id].desc[failed].addr;
+      next_len = MAX_PACKET + 88;
+    end
+    publish(0, ep, id);
+    err_hi = streams[0][ep][id].desc[failed].addr + 1000;
+    acks_left[ep] = late ? 0 : -1;
+    in_packets[ep].delete();
+    unloads = unload_count[0][ep];
+    set_load(0, ep, 1, id);
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    check(halt_reg(0, ep) == 4'b0011, $sformatf("resumed error: halt %b, expected cause 1",
+                                                halt_reg(0, ep)));
+    for (int n = 0; n < 20000 && in_packets[ep].size() < whole; n++) @(posedge clk);
+    for (int n = 0; n < 20000 && !late && in_held[ep] != 0; n++) @(posedge clk);
+    repeat (40) @(posedge clk);
+    err_lo = -1;
+    err_hi = -1;
+    check(in_packets[ep].size() == whole, $sformatf(
+          "resumed error: %0d whole packets before the halt, expected %0d", in_packets[ep].size(),
+          whole));
+    if (!partial) begin
+      check_status(0, ep, id, first, 3, 0, "resumed error, first held");
+      check_status(0, ep, id, (first + 1) & 16'hFFFF, 3, 0, "resumed error, second held");
+    end
+    status = get32(status_addr(ep, id, failed) + 4);
+    check(status[31] && status[27:24] == 4'd5, $sformatf(
+          "resumed error: failed descriptor status %08x, expected code 5", status));
+    $display("tb_stream_dma: failed descriptor status %08x, acknowledged count %0d", status,
+             $signed(u_dma.u_desc.u_restart.restart_q[ep]));
+
+    // Clear the halt with the stream still loaded and queue a descriptor, whose packets the
+    // host does not take yet
+    acks_left[ep] = 0;
+    command(0, ep, 5'b00010, 0);
+    repeat (10) @(posedge clk);
+    check(halt_reg(0, ep) == 0, $sformatf("resumed error: halt %b not cleared", halt_reg(0, ep)));
+    post(0, ep, id, next_len, 1);
+    doorbell(0, ep, id, streams[0][ep][id].producer);
+    for (int n = 0; n < 20000 && in_packets[ep].size() < whole + 2; n++) @(posedge clk);
+    repeat (600) @(posedge clk);
+    check(in_packets[ep].size() == whole + 2, $sformatf(
+          "resumed error: %0d packets in all, expected %0d", in_packets[ep].size(), whole + 2));
+    for (int n = 0; n < whole; n++) void'(in_packets[ep].pop_front());
+
+    // Let the host take the packets from before the halt that it has not taken yet
+    if (late) begin
+      acks_left[ep] = whole;
+      for (int n = 0; n < 20000 && acks_left[ep] != 0; n++) @(posedge clk);
+      repeat (300) @(posedge clk);
+    end
+    status = get32(status_addr(ep, id, failed + 1) + 4);
+    $display("tb_stream_dma: new descriptor status %08x with none of its packets acknowledged",
+             status);
+    check(!status[31], $sformatf(
+          "resumed error: new descriptor status %08x written before the host acknowledged it",
+          status));
+
+    // Let the host take the new packets, then unload
+    acks_left[ep] = -1;
+    for (int n = 0; n < 20000 && in_held[ep] != 0; n++) @(posedge clk);
+    repeat (200) @(posedge clk);
+    foreach (in_packets[ep][n]) sizes.push_back(in_packets[ep][n].data.size());
+    check(sizes.size() == 2 && sizes[0] == MAX_PACKET && sizes[1] == next_len - MAX_PACKET &&
+          in_packets[ep][1].eot, $sformatf("resumed error: packets %p of the new descriptor",
+          sizes));
+    check_status(0, ep, id, failed + 1, 1, next_len, "resumed error, new descriptor");
+    set_load(0, ep, 0, id);
+    wait_unload(0, ep, unloads, "resumed error unload");
+    check(get16(context_addr(0, ep, id) + 12) == ((failed + 2) & 16'hFFFF), $sformatf(
+          "resumed error unload: context CONSUMER %0d, expected %0d",
+          get16(context_addr(0, ep, id) + 12), (failed + 2) & 16'hFFFF));
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "in";
     repeat (4) @(posedge clk);
@@ -3502,6 +3618,7 @@ module tb_stream_dma;
       "in_hand_back_abort_rewind": run_in_hand_back_abort_rewind();
       "in_skip_abort_loaded": run_in_skip_abort_loaded();
       "in_error_rewind": run_in_error_rewind();
+      "in_error_resume": run_in_error_resume();
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
     repeat (100) @(posedge clk);
