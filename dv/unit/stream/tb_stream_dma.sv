@@ -3468,6 +3468,85 @@ module tb_stream_dma;
     check_status(0, ep, next_id, next_first, 1, 1500, "IN stream after the read error");
   endtask
 
+  // Fail the fetch of a handed-back stream descriptor while an unacknowledged completion is
+  // held before it. The halt must complete both as a halt of a descriptor in progress does: the
+  // held one aborted with length 0, then the handed-back one aborted with the bytes it placed,
+  // with the rewind refused. A refusal in the meantime must not drop the aborted status.
+  task automatic run_in_hand_back_halt_held();
+    int ep = 1;
+    int other = 2;
+    int id = 3;
+    int unloads;
+    int first;
+    int moved;
+    bit rewind_ok;
+    logic [31:0] status;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    setup_endpoint(0, other);
+    for (int s = 1; s <= 32; s++) setup_stream(0, ep, s, 3, $urandom % 65536);
+    for (int s = 1; s <= 32; s++) setup_stream(0, other, s, 3, $urandom % 65536);
+    @(posedge clk);
+
+    $display("tb_stream_dma: IN stream 3 holds a completion and hands the next descriptor back");
+    first = streams[0][ep][id].consumer;
+    post(0, ep, id, 700, 0);
+    post(0, ep, id, 3000, 0);
+    post(0, ep, id, 100, 1);
+    publish(0, ep, id);
+    moved = in_slots * MAX_PACKET - 700;
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    unloads = unload_count[0][ep];
+    set_load(0, ep, 1, id);
+    wait_filled(ep, in_slots, "IN stream 3 before the hand-back");
+    serve_other(ep, other, 6, "IN endpoint 2 while stream 3 waits");
+
+    // One acknowledgement frees a slot but not the held completion, and the fetch again fails
+    $display("tb_stream_dma: the fetch of the handed-back descriptor fails");
+    err_lo = status_addr(ep, id, first + 1) - 8;
+    err_hi = err_lo + 8;
+    acks_left[ep] = 1;
+    for (int n = 0; n < 20000 && !u_dma.u_desc.halted_q[ep]; n++) @(posedge clk);
+    check(u_dma.u_desc.halted_q[ep], "no halt from the failed fetch");
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    rewind_ok = in_rewind_ok[ep];
+    $display("tb_stream_dma: halt %b, rewind allowed %b, held %0d, statuses %08x %08x",
+             halt_reg(0, ep), rewind_ok, u_dma.u_desc.held_count_all[4*ep+:4],
+             get32(status_addr(ep, id, first) + 4), get32(status_addr(ep, id, first + 1) + 4));
+    check(halt_reg(0, ep) == 4'b0011, $sformatf("halt %b, expected cause 1", halt_reg(0, ep)));
+    check_status(0, ep, id, first, 3, 0, "held descriptor after the halt");
+    check_status(0, ep, id, (first + 1) & 16'hFFFF, 3, moved, "handed-back descriptor");
+    check(!rewind_ok, "rewind allowed over a halted handed-back descriptor");
+    err_lo = -1;
+    err_hi = -1;
+
+    // The host refuses the stream where the DMA allows it, as the protocol layer does
+    if (rewind_ok) begin
+      $display("tb_stream_dma: IN stream 3 refused and rewound");
+      str_in_rewind[ep] <= 1;
+    end
+    repeat (2) @(posedge clk);
+    in_dropped[ep] = rewind_ok;
+    in_held[ep] = 0;
+    in_packets[ep].delete();
+    acks_left[ep] = -1;
+    @(posedge clk);
+    str_in_load[ep] <= 0;
+    wait_unload(0, ep, unloads, "IN stream 3 after the halt");
+    str_in_rewind[ep] <= 0;
+    in_dropped[ep] = 0;
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    status = get32(status_addr(ep, id, first + 1) + 4);
+    $display("tb_stream_dma: after the unload halt %b, CONSUMER %0d (first %0d), context %0d %0d",
+             halt_reg(0, ep), consumer_reg(0, ep), first, get16(context_addr(0, ep, id) + 12),
+             context_offset(ep, id));
+    $display("tb_stream_dma: statuses %08x %08x", get32(status_addr(ep, id, first) + 4), status);
+    check(status[31] && status[27:24] == 4'd3 && status[23:0] == moved, $sformatf(
+          "handed-back descriptor of a halted ring: status %08x after the unload, %s %0d",
+          status, "expected code 3 length", moved));
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "in";
     repeat (4) @(posedge clk);
@@ -3502,6 +3581,7 @@ module tb_stream_dma;
       "in_hand_back_abort_rewind": run_in_hand_back_abort_rewind();
       "in_skip_abort_loaded": run_in_skip_abort_loaded();
       "in_error_rewind": run_in_error_rewind();
+      "in_hand_back_halt_held": run_in_hand_back_halt_held();
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
     repeat (100) @(posedge clk);
