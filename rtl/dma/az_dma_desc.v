@@ -360,6 +360,9 @@ module az_dma_desc #(
       16'd0) | (ring_present[15:0] & ({16{abort_all}} | (enabled_q[15:0] & ~ring_enabled[15:0])));
   wire in_done_written = chan_done_req[0] & wb_req_ready;
   assign engine_done_len[0] = in_done_len + skip_done;
+  // Any halt of a stream IN ring with a descriptor handed back retires the held completions as
+  // aborted, as for a descriptor in progress, unless a rewind already drops them
+  wire [15:0] in_halt_retire = stream_in & in_handed_back & halted_q[15:0] & ~in_rewind_all;
 
   az_dma_desc_restart #(
       .IN_EPS(IN_EPS)
@@ -375,6 +378,7 @@ module az_dma_desc #(
       .in_skip_drop(in_skip_drop),
       .in_fail_wait(fail_wait_q),
       .in_retire(retire_iso_q),
+      .in_halt_retire(in_halt_retire),
       .in_park(in_park),
       .in_moved(in_moved),
       .in_parked(in_parked),
@@ -640,7 +644,7 @@ module az_dma_desc #(
       .ring_size_all(ring_size_all),
       .ring_base_all(ring_base_all),
       .dequeue_all(dequeue_all),
-      .in_abort_ring(abort_ring[IN_EPS:0]),
+      .in_abort_ring(abort_ring[IN_EPS:0] | in_halt_retire[IN_EPS:0]),
       .iso_in(iso_in),
       .stream_in(stream_in),
       .stream_release(stream_release),

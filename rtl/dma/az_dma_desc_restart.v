@@ -24,6 +24,11 @@ module az_dma_desc_restart #(
     input wire [15:0] in_fail_wait,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [15:0] in_retire,
+    // Halted rings with a descriptor handed back, whose retire starts a cycle later, of which
+    // only the IN rings present are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [15:0] in_halt_retire,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Descriptor handed back by the IN channel, with the bytes it has moved
     input wire in_park,
@@ -276,8 +281,10 @@ module az_dma_desc_restart #(
       ack_bytes_q <= ack_release_q * ack_max_packet_q;
       done_hit_q <= done_written ? 16'd1 << chan_ep : 16'd0;
       done_len_q <= chan_done_len;
-      // Every completion of a stream ring written at once has an error or aborted code
-      rebase_hit_q <= done_written ? stream_in & (16'd1 << chan_ep) : 16'd0;
+      // Every completion of a stream ring written at once has an error or aborted code, and so
+      // has the status of a handed-back descriptor
+      rebase_hit_q <= (done_written ? stream_in & (16'd1 << chan_ep) : 16'd0) |
+          (stream_in & in_parked_done);
       commit_hit_q <= in_commit ? stream_in & (16'd1 << in_commit_ep) : 16'd0;
       commit_bytes_q <= commit_max_packet;
       release_hit_q <= stream_release_taken && !held_clear[late_ep_q] ? 16'd1 << late_ep_q : 16'd0;
@@ -408,8 +415,9 @@ module az_dma_desc_restart #(
     end
   end
 
-  // Refuse the rewind of a ring from its abort or its failing completion to its next load. Both
-  // write the held completions as aborted, so the count no longer starts at CONSUMER.
+  // Refuse the rewind of a ring from its abort, its failing completion or its halt with a
+  // descriptor handed back to its next load. Each writes the held completions as aborted, so the
+  // count no longer starts at CONSUMER.
   reg [IN_EPS:0] aborted_q;
   integer aborted_ep;
   always @(posedge clk or negedge rst_n) begin
@@ -447,6 +455,7 @@ module az_dma_desc_restart #(
       // release's length is acknowledged
       assign dst_in_rewind_ok[restart_gen] = !aborted_q[restart_gen] &&
           !in_abort_all[restart_gen] && !in_fail_wait[restart_gen] && !in_retire[restart_gen] &&
+          !in_halt_retire[restart_gen] &&
           (release_hit_q[restart_gen] ?
           oldest_acknowledged[restart_gen] : !restart_q[restart_gen][24]);
     end
