@@ -360,11 +360,14 @@ the oldest of nine is always in a packet that the host can take. A
 completion therefore always finds room in the queue.
 
 While the count is not negative, ``dst_in_rewind_ok`` lets the protocol layer
-rewind, except from an abort of the ring, or from a completion with an error
-code that waits behind held completions, until the next load. Such a
-completion refuses the rewind from the cycle after it first waits, and the
-held completions start to be written as aborted a cycle later, unless a
-rewind allowed in the first cycle has dropped the completion. Writing them
+rewind, except from an abort of the ring, from a completion with an error code
+that waits behind held completions, or from a halt of the ring while a
+descriptor is handed back, until the next load. Such a completion refuses the
+rewind from the cycle after it first waits, and the held completions start to
+be written as aborted a cycle later, unless a rewind allowed in the first
+cycle has dropped the completion. Such a halt refuses the rewind from its
+first cycle, and the held completions start to be written as aborted a cycle
+later, unless a rewind requested before the halt drops them. Writing them
 also empties the queue, so the next stream of the endpoint starts with no held
 completion. The rewind request
 (``str_in_rewind``) holds the ring, stops the IN engine on it as an abort

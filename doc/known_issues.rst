@@ -23,11 +23,9 @@ Features not built
 Failing tests
 -------------
 
-Three tests of ``make test`` are listed in ``dv/known_failures.txt``:
+Two tests of ``make test`` are listed in ``dv/known_failures.txt``:
 ``lfps_delay_u1_exit_large`` and ``lfps_delay_u1_exit_small`` fail as
-described under Exit LFPS against Ping.LFPS, and
-``stream_dma_in_hand_back_halt_held`` fails as described under Halt of a
-handed-back stream IN descriptor.
+described under Exit LFPS against Ping.LFPS.
 
 All twelve runs of ``make test-errors``, which runs outside CI, passed with
 no wrong reaction on commit 125b87f (`Link error and low-power verification
@@ -514,20 +512,6 @@ Weaknesses
        ``stream_in_wait_refuse`` cannot show at the ports whether the host's
        refusal met the descriptor handed back or taken again (its ``_busy``
        lines aim at the first).
-   * - Halt of a handed-back stream IN descriptor
-     - A halt that is not an abort marks a handed-back stream IN descriptor
-       for its aborted status, but that status waits until every held
-       completion of the ring is written, and nothing retires them, so they
-       wait for the host's acknowledgements. A descriptor in progress would
-       instead complete with the aborted code, write the held completions as
-       aborted and refuse the rewind. In ``stream_dma_in_hand_back_halt_held``
-       the fetch of the handed-back descriptor fails behind one
-       unacknowledged held completion. HALTED does not show, no status is
-       written and ``dst_in_rewind_ok`` stays 1. The refusal that follows
-       forgets both descriptors, so HALTED shows with ``CONSUMER`` on the
-       held one and no status written for the handed-back one. A halt from a
-       write error of a held status has the same cause and was found by
-       reasoning only.
    * - EOT fence after the streams are turned off
      - The IN channel clears the EOT fence of an endpoint only while the
        stream logic holds the endpoint's ring, which it does only while
