@@ -383,6 +383,14 @@ Weaknesses
        them, or, where the count is short, not before the unload waits for
        them. Both were found by reasoning, and no test resumes a failed
        stream without an unload.
+   * - Stream IN fetch error beside a kept packet
+     - A fetch error halts a stream IN ring without retiring its held
+       completions unless a descriptor is handed back. When a held
+       completion has bytes only in the packet kept for the ring, the halt
+       drops that packet, so the host never acknowledges them. The status is
+       then never written and ``STATUS.HALTED`` never shows, until a refusal
+       rewinds the stream or an abort retires it
+       (``stream_dma_in_fetch_halt_kept``, which fails).
    * - Cut packets at Gen 2
      - The host partner drops a Gen 2 header, link command or overlong DPP
        that ends in idle fill when an ordered set of Recovery follows, so a

@@ -3663,6 +3663,57 @@ module tb_stream_dma;
           status, "expected code 3 length", moved));
   endtask
 
+  // Fail the fetch of the descriptor after a held completion whose bytes all lie in the packet
+  // kept for the ring. The halt drops that packet, so the host can never acknowledge them. The
+  // halt must still show, with the held completion aborted as beside a handed-back descriptor.
+  task automatic run_in_fetch_halt_kept();
+    int ep = 1;
+    int id = 3;
+    int first;
+    logic [31:0] status;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    for (int s = 1; s <= 32; s++) setup_stream(0, ep, s, 3, $urandom % 65536);
+    @(posedge clk);
+
+    $display("tb_stream_dma: IN stream %0d holds a short completion in its kept packet", id);
+    first = streams[0][ep][id].consumer;
+    post(0, ep, id, 300, 0);
+    publish(0, ep, id);
+    acks_left[ep] = -1;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    for (int n = 0; n < 20000 && u_dma.u_desc.held_count_all[4*ep+:4] == 0; n++) @(posedge clk);
+    repeat (200) @(posedge clk);
+    check(u_dma.u_desc.held_count_all[4*ep+:4] == 1, $sformatf(
+          "kept packet: %0d completions held, expected 1", u_dma.u_desc.held_count_all[4*ep+:4]));
+    check(in_packets[ep].size() == 0, $sformatf(
+          "kept packet: %0d packets committed, expected none", in_packets[ep].size()));
+
+    $display("tb_stream_dma: the fetch of the next descriptor fails");
+    err_lo = status_addr(ep, id, first + 1) - 8;
+    err_hi = err_lo + 16;
+    post(0, ep, id, 200, 1);
+    publish(0, ep, id);
+    doorbell(0, ep, id, streams[0][ep][id].producer);
+    for (int n = 0; n < 20000 && !u_dma.u_desc.halted_q[ep]; n++) @(posedge clk);
+    check(u_dma.u_desc.halted_q[ep], "kept packet: no halt from the failed fetch");
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    status = get32(status_addr(ep, id, first) + 4);
+    $display("tb_stream_dma: halt %b, held %0d, packets %0d, count %0d, rewind allowed %b",
+             halt_reg(0, ep), u_dma.u_desc.held_count_all[4*ep+:4], in_packets[ep].size(),
+             $signed(u_dma.u_desc.u_restart.restart_q[ep]), in_rewind_ok[ep]);
+    $display("tb_stream_dma: CONSUMER %0d (first %0d), held descriptor status %08x",
+             consumer_reg(0, ep), first, status);
+    check(halt_reg(0, ep) == 4'b0011, $sformatf(
+          "kept packet: halt %b 20000 cycles after the fetch error, expected cause 1",
+          halt_reg(0, ep)));
+    check(status[31] && status[27:24] == 4'd3 && status[23:0] == 0, $sformatf(
+          "kept packet: held descriptor status %08x, expected code 3 length 0", status));
+    err_lo = -1;
+    err_hi = -1;
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "in";
     repeat (4) @(posedge clk);
@@ -3699,6 +3750,7 @@ module tb_stream_dma;
       "in_error_rewind": run_in_error_rewind();
       "in_error_resume": run_in_error_resume();
       "in_hand_back_halt_held": run_in_hand_back_halt_held();
+      "in_fetch_halt_kept": run_in_fetch_halt_kept();
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
     repeat (100) @(posedge clk);
