@@ -361,11 +361,10 @@ completion therefore always finds room in the queue.
 
 While the count is not negative, ``dst_in_rewind_ok`` lets the protocol layer
 rewind, except from an abort of the ring, from a completion with an error code
-that waits behind held completions, or from a halt of the ring while a
-descriptor is handed back, until the next load. Such a completion refuses the
-rewind from the cycle after it first waits, and the held completions start to
-be written as aborted a cycle later, unless a rewind allowed in the first
-cycle has dropped the completion. Such a halt refuses the rewind from its
+that waits behind held completions, or from any halt of the ring, until the
+next load. Such a completion refuses the rewind from the cycle after it first
+waits, and the held completions start to be written as aborted a cycle later,
+unless a rewind allowed in the first cycle has dropped the completion. Such a halt refuses the rewind from its
 first cycle, and the held completions start to be written as aborted a cycle
 later, unless a rewind requested before the halt drops them. Writing them
 also empties the queue, so the next stream of the endpoint starts with no held

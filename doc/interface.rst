@@ -805,9 +805,9 @@ oldest always lies in a packet that the host can take. A stream of short
 descriptors can therefore move at one descriptor per acknowledgement. The
 rewind itself waits until every acknowledgement, completion and status write
 of s that came before the refusal has been counted, which takes a few cycles.
-An abort of s, a completion of s with an error code and a halt of s while one
-of its descriptors is handed back write the statuses of its waiting
-descriptors, so the DMA does not rewind s from then until its next load.
+An abort of s, a completion of s with an error code and any halt of s write
+the statuses of its waiting descriptors as aborted, so the DMA does not rewind
+s from then until its next load.
 
 Abort
 ^^^^^

@@ -370,27 +370,18 @@ Weaknesses
        (found by reasoning, not by a test). Each IN transfer costs one context
        read and one write-back.
    * - Stream IN error behind held completions
-     - An error completion behind held completions refuses the rewind and
-       empties the held queue (``stream_dma_in_error_*``). A refusal that the
-       protocol layer takes in the first cycle of the wait drops the failing
+     - A refusal that the protocol layer takes in the first cycle in which an
+       error completion waits behind held completions drops the failing
        completion unwritten and rewinds the ring, as a refusal just before
        the error does, so the error halts nothing until the descriptor is
-       read again. The count of acknowledged bytes is not reset by the error,
-       so when ``CMD.CLEAR_HALT`` resumes a stream that is still loaded, its
-       later held completions are released against a count that still holds
-       the bytes of the descriptors written as aborted, less those of the
-       failed one. They can then be written before the host has acknowledged
-       them, or, where the count is short, not before the unload waits for
-       them. Both were found by reasoning, and no test resumes a failed
-       stream without an unload.
-   * - Stream IN fetch error beside a kept packet
-     - A fetch error halts a stream IN ring without retiring its held
-       completions unless a descriptor is handed back. When a held
-       completion has bytes only in the packet kept for the ring, the halt
-       drops that packet, so the host never acknowledges them. The status is
-       then never written and ``STATUS.HALTED`` never shows, until a refusal
-       rewinds the stream or an abort retires it
-       (``stream_dma_in_fetch_halt_kept``, which fails).
+       read again. An abort that finds only held completions writes no
+       completion, so it does not set the count of acknowledged bytes again.
+       That matters only for a stream that stays loaded, and the protocol
+       layer ends an aborted stream. Both were found by reasoning, not by a
+       test. No test runs a status write error of a held completion while a
+       descriptor is handed back, and what a halt of an isochronous IN ring
+       does to completions whose bytes lie in a dropped kept packet was not
+       traced.
    * - Cut packets at Gen 2
      - The host partner drops a Gen 2 header, link command or overlong DPP
        that ends in idle fill when an ordered set of Recovery follows, so a

@@ -360,9 +360,9 @@ module az_dma_desc #(
       16'd0) | (ring_present[15:0] & ({16{abort_all}} | (enabled_q[15:0] & ~ring_enabled[15:0])));
   wire in_done_written = chan_done_req[0] & wb_req_ready;
   assign engine_done_len[0] = in_done_len + skip_done;
-  // Any halt of a stream IN ring with a descriptor handed back retires the held completions as
-  // aborted, as for a descriptor in progress, unless a rewind already drops them
-  wire [15:0] in_halt_retire = stream_in & in_handed_back & halted_q[15:0] & ~in_rewind_all;
+  // Any halt of a stream IN ring retires the held completions as aborted, unless a rewind
+  // already drops them. The halt drops a kept packet, so their bytes may never be acknowledged.
+  wire [15:0] in_halt_retire = stream_in & halted_q[15:0] & ~in_rewind_all;
 
   az_dma_desc_restart #(
       .IN_EPS(IN_EPS)
