@@ -3714,6 +3714,114 @@ module tb_stream_dma;
     err_hi = -1;
   endtask
 
+
+  // Fail the fetch of the descriptor after held completions while the host has acknowledged
+  // none of their packets, then resume the stream still loaded. The halt writes no completion
+  // of its own, yet the next descriptor must count from its first byte, so the late
+  // acknowledgements of the packets from before the halt must not release it. With EARLY set,
+  // CMD.CLEAR_HALT comes while the held completions are still being written, and it must be
+  // ignored as any written before HALTED reads 1.
+  task automatic run_in_fetch_halt_resume();
+    int ep = 1;
+    int id = 3;
+    int first;
+    int failed;
+    int early;
+    int next_len = MAX_PACKET + 88;
+    int held_descs = 2;
+    int whole;
+    logic [31:0] status;
+    if (!$value$plusargs("EARLY=%d", early)) early = 0;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    for (int s = 1; s <= 32; s++) setup_stream(0, ep, s, 3, $urandom % 65536);
+    @(posedge clk);
+
+    $display("tb_stream_dma: IN stream %0d holds %0d completions that the host does not take%s",
+             id, held_descs, early ? ", halt cleared early" : "");
+    first = streams[0][ep][id].consumer;
+    for (int n = 0; n < held_descs; n++) post(0, ep, id, 600, 0);
+    publish(0, ep, id);
+    whole = held_descs * 600 / MAX_PACKET;
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    for (int n = 0; n < 20000 && u_dma.u_desc.held_count_all[4*ep+:4] != held_descs; n++)
+      @(posedge clk);
+    repeat (200) @(posedge clk);
+    check(u_dma.u_desc.held_count_all[4*ep+:4] == held_descs && in_packets[ep].size() == whole,
+          $sformatf("resume: %0d held, %0d packets, expected %0d and %0d",
+                    u_dma.u_desc.held_count_all[4*ep+:4], in_packets[ep].size(), held_descs,
+                    whole));
+
+    $display("tb_stream_dma: the fetch of the next descriptor fails");
+    failed = (first + held_descs) & 16'hFFFF;
+    err_lo = status_addr(ep, id, failed) - 8;
+    err_hi = err_lo + 16;
+    post(0, ep, id, next_len, 1);
+    publish(0, ep, id);
+    doorbell(0, ep, id, streams[0][ep][id].producer);
+    for (int n = 0; n < 20000 && !u_dma.u_desc.halted_q[ep]; n++) @(posedge clk);
+    check(u_dma.u_desc.halted_q[ep], "resume: no halt from the failed fetch");
+    if (early) begin
+      repeat (2) @(posedge clk);
+      err_lo = -1;
+      err_hi = -1;
+      $display("tb_stream_dma: CMD.CLEAR_HALT with %0d held, halt %b, retire %b",
+               u_dma.u_desc.u_iso.held_q[ep], halt_reg(0, ep),
+               u_dma.u_desc.u_iso.retire_iso_q[ep]);
+      command(0, ep, 5'b00010, 0);
+      repeat (3) @(posedge clk);
+      $display("tb_stream_dma: after it halted_q %b, held %0d, retire %b, channel active %b ep %0d",
+               u_dma.u_desc.halted_q[ep], u_dma.u_desc.u_iso.held_q[ep],
+               u_dma.u_desc.u_iso.retire_iso_q[ep], u_dma.u_desc.chan_active[0],
+               u_dma.u_desc.chan_ep[0]);
+      check(u_dma.u_desc.halted_q[ep],
+            "resume: CMD.CLEAR_HALT before HALTED reads 1 was not ignored");
+    end
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    $display("tb_stream_dma: halt %b, held %0d, packets %0d, count %0d, rewind allowed %b",
+             halt_reg(0, ep), u_dma.u_desc.held_count_all[4*ep+:4], in_packets[ep].size(),
+             $signed(u_dma.u_desc.u_restart.restart_q[ep]), in_rewind_ok[ep]);
+    if (halt_reg(0, ep) [0]) begin
+      for (int n = 0; n < held_descs; n++)
+        check_status(0, ep, id, (first + n) & 16'hFFFF, 3, 0, "resume, held descriptor");
+      check(consumer_reg(0, ep) == failed, $sformatf("resume: CONSUMER %0d, expected %0d",
+                                                     consumer_reg(0, ep), failed));
+      err_lo = -1;
+      err_hi = -1;
+      command(0, ep, 5'b00010, 0);
+    end
+    repeat (10) @(posedge clk);
+    check(halt_reg(0, ep) == 0, $sformatf("resume: halt %b not cleared", halt_reg(0, ep)));
+
+    // The new descriptor's packets wait while the host takes only those from before the halt
+    for (int n = 0; n < 20000 && in_packets[ep].size() < whole + 2; n++) @(posedge clk);
+    repeat (600) @(posedge clk);
+    status = get32(status_addr(ep, id, failed) + 4);
+    $display("tb_stream_dma: %0d packets, new descriptor status %08x, count %0d",
+             in_packets[ep].size(), status, $signed(u_dma.u_desc.u_restart.restart_q[ep]));
+    check(in_packets[ep].size() == whole + 2, $sformatf("resume: %0d packets, expected %0d",
+                                                       in_packets[ep].size(), whole + 2));
+    check(!status[31], $sformatf(
+          "resume: new descriptor status %08x written before any acknowledgement", status));
+    acks_left[ep] = whole;
+    for (int n = 0; n < 20000 && acks_left[ep] != 0; n++) @(posedge clk);
+    repeat (300) @(posedge clk);
+    status = get32(status_addr(ep, id, failed) + 4);
+    $display("tb_stream_dma: after the %0d old acknowledgements, count %0d, new status %08x",
+             whole, $signed(u_dma.u_desc.u_restart.restart_q[ep]), status);
+    check(!status[31], $sformatf(
+          "resume: new descriptor status %08x written before the host acknowledged its packets",
+          status));
+
+    // Let the host take the new packets
+    acks_left[ep] = -1;
+    for (int n = 0; n < 20000 && in_held[ep] != 0; n++) @(posedge clk);
+    repeat (300) @(posedge clk);
+    check_status(0, ep, id, failed, 1, next_len, "resume, new descriptor");
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "in";
     repeat (4) @(posedge clk);
@@ -3751,6 +3859,7 @@ module tb_stream_dma;
       "in_error_resume": run_in_error_resume();
       "in_hand_back_halt_held": run_in_hand_back_halt_held();
       "in_fetch_halt_kept": run_in_fetch_halt_kept();
+      "in_fetch_halt_resume": run_in_fetch_halt_resume();
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
     repeat (100) @(posedge clk);
