@@ -324,12 +324,14 @@ the oldest held descriptor, its status is written by the held-status writer,
 after the channels' completions. In the cycle after that write the count goes
 down by its length and the descriptor leaves the queue, and the ring releases
 no other descriptor in that cycle. A completion of the ring with an error or
-aborted code is written only after its partly filled packet is dropped, and
-the next descriptor starts in a fresh packet. Its write therefore sets the
-count to minus the bytes that the host will still acknowledge for the ring's
-whole packets in the IN buffer, at the maximum packet size each. A stream that
+aborted code, and a held completion that an abort or halt writes as aborted,
+is written only after its partly filled packet is dropped, and the next
+descriptor starts in a fresh packet. Each such write therefore sets the count
+to minus the bytes that the host will still acknowledge for the ring's whole
+packets in the IN buffer, at the maximum packet size each. A stream that
 ``CMD.CLEAR_HALT`` resumes while it is still loaded then counts from the first
-byte of its next descriptor.
+byte of its next descriptor. An abort or halt that writes no completion leaves
+the count as it is, so an offset that no descriptor has taken is kept.
 
 The IN channel takes no descriptor of a stream ring after the one with ``EOT``
 until the stream is unloaded or rewound. A started descriptor of a stream IN

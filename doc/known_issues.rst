@@ -23,12 +23,9 @@ Features not built
 Failing tests
 -------------
 
-Four tests of ``make test`` are listed in ``dv/known_failures.txt``:
+Two tests of ``make test`` are listed in ``dv/known_failures.txt``:
 ``lfps_delay_u1_exit_large`` and ``lfps_delay_u1_exit_small`` fail as
-described under Exit LFPS against Ping.LFPS, and
-``stream_dma_in_fetch_halt_resume`` and
-``stream_dma_in_fetch_halt_clear_early`` fail as described under Stream IN
-halt without a written completion.
+described under Exit LFPS against Ping.LFPS.
 
 All twelve runs of ``make test-errors``, which runs outside CI, passed with
 no wrong reaction on commit 125b87f (`Link error and low-power verification
@@ -377,30 +374,10 @@ Weaknesses
        error completion waits behind held completions drops the failing
        completion unwritten and rewinds the ring, as a refusal just before
        the error does, so the error halts nothing until the descriptor is
-       read again. An abort that finds only held completions writes no
-       completion, so it does not set the count of acknowledged bytes again.
-       That matters only for a stream that stays loaded, and the protocol
-       layer ends an aborted stream. Both were found by reasoning, not by a
-       test. No test runs a status write error of a held completion while a
-       descriptor is handed back, and what a halt of an isochronous IN ring
-       does to completions whose bytes lie in a dropped kept packet was not
-       traced.
-   * - Stream IN halt without a written completion
-     - A halt of a stream IN ring writes its held completions as aborted
-       through the held-status writer, which does not set the count of
-       acknowledged bytes again. When no descriptor is in progress, as on a
-       fetch or status write error, the stream stays loaded with a count
-       that still holds the acknowledged bytes of the aborted descriptors,
-       and the acknowledgements of their whole packets still add to it. After
-       ``CMD.CLEAR_HALT`` the next descriptor is then written with success
-       before the host has acknowledged any of its packets
-       (``stream_dma_in_fetch_halt_resume``, which fails).
-       ``CMD.CLEAR_HALT`` written while those held completions are still
-       being written is taken, although HALTED does not read 1 yet. The
-       channel serves the ring again at once, which keeps the retire on, so
-       the next descriptor is written as aborted with length 0 after its
-       packets were sent (``stream_dma_in_fetch_halt_clear_early``, which
-       fails).
+       read again. That was found by reasoning, not by a test. No test runs
+       a status write error of a held completion while a descriptor is
+       handed back, and what a halt of an isochronous IN ring does to
+       completions whose bytes lie in a dropped kept packet was not traced.
    * - Cut packets at Gen 2
      - The host partner drops a Gen 2 header, link command or overlong DPP
        that ends in idle fill when an ordered set of Recovery follows, so a

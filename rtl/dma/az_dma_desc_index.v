@@ -123,11 +123,12 @@ module az_dma_desc_index #(
     end
   endfunction
 
-  // A new SETUP clears a shown halt of the EP0 rings as CMD.CLEAR_HALT does
+  // Clear only a halt that shows, and let a new SETUP clear a shown halt of the EP0 rings too
   reg [RINGS-1:0] halt_clear;
   always @(*) begin
     for (scan = 0; scan < RINGS; scan = scan + 1) begin
-      halt_clear[scan] = (clear_halt_ring[scan] && !park_abort[scan] && !ring_retiring[scan]) ||
+      halt_clear[scan] = (clear_halt_ring[scan] && halt_shown_q[scan] && !park_abort[scan] &&
+          !ring_retiring[scan]) ||
           (ctl_setup_valid && scan[3:0] == 4'd0 && halt_shown_q[scan]);
     end
   end

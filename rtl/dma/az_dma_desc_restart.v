@@ -282,9 +282,11 @@ module az_dma_desc_restart #(
       done_hit_q <= done_written ? 16'd1 << chan_ep : 16'd0;
       done_len_q <= chan_done_len;
       // Every completion of a stream ring written at once has an error or aborted code, and so
-      // has the status of a handed-back descriptor
+      // has the status of a handed-back descriptor and a held one that a retire writes. A retire
+      // that writes nothing leaves the count, which may still hold a load offset not yet taken.
       rebase_hit_q <= (done_written ? stream_in & (16'd1 << chan_ep) : 16'd0) |
-          (stream_in & in_parked_done);
+          (stream_in & in_parked_done) |
+          (late_take && in_retire[late_ep_q] ? stream_in & (16'd1 << late_ep_q) : 16'd0);
       commit_hit_q <= in_commit ? stream_in & (16'd1 << in_commit_ep) : 16'd0;
       commit_bytes_q <= commit_max_packet;
       release_hit_q <= stream_release_taken && !held_clear[late_ep_q] ? 16'd1 << late_ep_q : 16'd0;
