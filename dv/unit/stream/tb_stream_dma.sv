@@ -3186,6 +3186,94 @@ module tb_stream_dma;
     end
   endtask
 
+  // Request the rewind of a stream IN ring with two held completions, then abort the stream a
+  // few cycles later, before the rewind forgets them. Either the rewind or the abort must win
+  // whole: the halt shows, the stream unloads, CONSUMER stands past the written statuses only,
+  // and the rest of the transfer resumes from the context after CMD.CLEAR_HALT.
+  task automatic rewind_abort_once(input int ep, input int id, input int delay,
+                                   input string what);
+    int unloads = unload_count[0][ep];
+    int first = streams[0][ep][id].consumer;
+    int lengths[3] = '{300, 300, 3000};
+    int written = 0;
+    int consumer;
+    int offset;
+    int behind;
+    logic [31:0] status;
+    post(0, ep, id, lengths[0], 0);
+    post(0, ep, id, lengths[1], 0);
+    post(0, ep, id, lengths[2], 1);
+    publish(0, ep, id);
+    in_packets[ep].delete();
+    acks_left[ep] = 0;
+    set_load(0, ep, 1, id);
+    for (int n = 0; n < 20000 && in_held[ep] < in_slots; n++) @(posedge clk);
+    repeat (300) @(posedge clk);
+    check(in_rewind_ok[ep], $sformatf("%s: rewind not allowed with nothing acknowledged", what));
+
+    // Refuse, and abort the stream a few cycles later
+    @(posedge clk);
+    str_in_rewind[ep] <= 1;
+    repeat (delay) @(posedge clk);
+    command(0, ep, 5'b00001, id);
+    in_dropped[ep] = 1;
+    in_held[ep] = 0;
+    in_packets[ep].delete();
+    acks_left[ep] = -1;
+
+    // The abort halts the ring, whose halt must show by itself
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    $display("tb_stream_dma: %s: halt %b, CONSUMER register %0d (first %0d)", what,
+             halt_reg(0, ep), consumer_reg(0, ep), first);
+    check(halt_reg(0, ep) == 4'b1001, $sformatf("%s: halt %b, expected cause 4", what,
+                                                halt_reg(0, ep)));
+    set_load(0, ep, 0, id);
+    wait_unload(0, ep, unloads, what);
+    consumer = get16(context_addr(0, ep, id) + 12);
+    offset = context_offset(ep, id);
+    behind = (consumer - first) & 16'hFFFF;
+    for (int k = 0; k < 3; k++) begin
+      status = get32(status_addr(ep, id, first + k) + 4);
+      if (status[31]) written++;
+      if (status[31]) check(written == k + 1, $sformatf(
+          "%s: status %0d written as %08x after an unwritten one", what, k, status));
+    end
+    $display("tb_stream_dma: %s: context CONSUMER %0d OFFSET %0d, %0d statuses written", what,
+             consumer, offset, written);
+    check(behind == written, $sformatf(
+          "%s: context CONSUMER %0d with %0d statuses written from %0d", what, consumer,
+          written, first));
+    check(consumer_reg(0, ep) == consumer, $sformatf(
+          "%s: CONSUMER register %0d, context CONSUMER %0d", what, consumer_reg(0, ep),
+          consumer));
+    check(behind > 2 || offset < lengths[behind], $sformatf(
+          "%s: context OFFSET %0d past descriptor %0d", what, offset, behind));
+
+    // Clear the halt and take the rest of the transfer from the context
+    command(0, ep, 5'b00010, 0);
+    repeat (10) @(posedge clk);
+    check(halt_reg(0, ep) == 0, $sformatf("%s: halt %b after CLEAR_HALT", what,
+                                          halt_reg(0, ep)));
+    if (behind <= 2 && offset < lengths[behind]) begin
+      streams[0][ep][id].consumer = consumer;
+      resume_in(ep, id, offset, 3 - behind, {what, ", resumed"});
+    end
+  endtask
+
+  task automatic run_in_rewind_abort();
+    int ep = 1;
+    int only = -1;
+    if (!$value$plusargs("ABORT_DELAY=%d", only)) only = -1;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    for (int id = 1; id <= 32; id++) setup_stream(0, ep, id, 3, $urandom % 65536);
+    @(posedge clk);
+    busy_pct = 0;
+    fixed_align = 0;
+    for (int delay = 0; delay <= 12; delay++)
+      if (only < 0 || delay == only) rewind_abort_once(ep, 1 + delay, delay, $sformatf(
+                        "IN stream %0d aborted %0d cycles after its rewind", 1 + delay, delay));
+  endtask
 
   // Abort a stream ring that holds a completion and has a descriptor handed back, and write
   // CLEAR_HALT a few cycles later, before the halt shows
@@ -3860,6 +3948,7 @@ module tb_stream_dma;
       "in_hand_back_halt_held": run_in_hand_back_halt_held();
       "in_fetch_halt_kept": run_in_fetch_halt_kept();
       "in_fetch_halt_resume": run_in_fetch_halt_resume();
+      "in_rewind_abort": run_in_rewind_abort();
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
     repeat (100) @(posedge clk);
