@@ -366,11 +366,12 @@ rewind, except from an abort of the ring, from a completion with an error code
 that waits behind held completions, or from any halt of the ring, until the
 next load. Such a completion refuses the rewind from the cycle after it first
 waits, and the held completions start to be written as aborted a cycle later,
-unless a rewind allowed in the first cycle has dropped the completion. Such a halt refuses the rewind from its
-first cycle, and the held completions start to be written as aborted a cycle
-later, unless a rewind requested before the halt drops them. Writing them
-also empties the queue, so the next stream of the endpoint starts with no held
-completion. The rewind request
+unless a rewind allowed in the first cycle has dropped the completion. An
+abort or a halt refuses the rewind from its first cycle, and the held
+completions start to be written as aborted a cycle later, unless a rewind
+requested before the abort or halt forgets them, in which case none of them
+is written. Writing them also empties the queue, so the next stream of the
+endpoint starts with no held completion. The rewind request
 (``str_in_rewind``) holds the ring, stops the IN engine on it as an abort
 does, and takes the completions of the descriptors in progress without writing
 them. Acknowledgements and status writes of the ring still go on. Four cycles

@@ -23,11 +23,9 @@ Features not built
 Failing tests
 -------------
 
-Six tests of ``make test`` are listed in ``dv/known_failures.txt``:
+Two tests of ``make test`` are listed in ``dv/known_failures.txt``:
 ``lfps_delay_u1_exit_large`` and ``lfps_delay_u1_exit_small`` fail as
-described under Exit LFPS against Ping.LFPS, and
-the four ``stream_dma_in_rewind_abort`` tests fail as described under
-Stream IN abort after a rewind.
+described under Exit LFPS against Ping.LFPS.
 
 All twelve runs of ``make test-errors``, which runs outside CI, passed with
 no wrong reaction on commit 125b87f (`Link error and low-power verification
@@ -380,27 +378,6 @@ Weaknesses
        a status write error of a held completion while a descriptor is
        handed back, and what a halt of an isochronous IN ring does to
        completions whose bytes lie in a dropped kept packet was not traced.
-   * - Stream IN abort after a rewind
-     - ``CMD.ABORT`` of a stream IN ring with two held completions that
-       reaches the DMA 1 to 3 cycles after the protocol layer's rewind
-       request corrupts the held status writes. At 1 and 2 cycles one held
-       status stays unwritten while the aborted status of the descriptor in
-       progress is written, the held-status writer's count wraps, and the
-       rewound context gets OFFSET 0xFFF800, the negative count that the
-       retire's status write sets (``stream_dma_in_rewind_abort_0`` and
-       ``_1``). At 3 cycles the count also wraps, HALTED never reads 1, so
-       ``CMD.CLEAR_HALT`` is never taken, and the stream never unloads
-       (``stream_dma_in_rewind_abort_2``). The sources of commit ac5538e fail
-       the same tests. There the context gets OFFSET 0, the resumed stream
-       never unloads, and the RTL takes ``CMD.CLEAR_HALT`` before the halt
-       shows. From
-       4 cycles on the rewind wins and nothing is written, but the abort
-       clears the rewind allowance while the rewind lasts, which the rewind
-       checker reports (``stream_dma_in_rewind_abort_3``). The abort clears
-       the restart unit's held count while the held-status writer still
-       counts, and the rewind's forget can come in an idle cycle of that
-       writer between two retire writes. That cause was found by reasoning
-       and not confirmed in a waveform. Every one of these tests fails.
    * - Cut packets at Gen 2
      - The host partner drops a Gen 2 header, link command or overlong DPP
        that ends in idle fill when an ordered set of Recovery follows, so a

@@ -339,8 +339,8 @@ bind az_dma_desc az_dma_desc_sva u_az_dma_desc_sva (
       u_iso.held_q[0]
     }),
     .in_rewind(in_rewind_all),
-    // The count less a release not yet taken into it, as the rewind permission shows it
-    .restart_negative(16'(~dst_in_rewind_ok)),
+    // The count less a release not yet taken into it, as the rewind permission counts it
+    .restart_negative(~u_restart.count_settled),
     .in_silent(in_silent),
     .in_done_written(in_done_written),
     .in_desc_skip(in_desc_skip),

@@ -363,6 +363,9 @@ module az_dma_desc #(
   // Any halt of a stream IN ring retires the held completions as aborted, unless a rewind
   // already drops them. The halt drops a kept packet, so their bytes may never be acknowledged.
   wire [15:0] in_halt_retire = stream_in & halted_q[15:0] & ~in_rewind_all;
+  // A rewind requested before an abort forgets the held completions, so the abort retires none
+  wire [IN_EPS:0] in_stop_retire = (abort_ring[IN_EPS:0] & ~in_rewind_all[IN_EPS:0]) |
+      in_halt_retire[IN_EPS:0];
 
   az_dma_desc_restart #(
       .IN_EPS(IN_EPS)
@@ -644,7 +647,7 @@ module az_dma_desc #(
       .ring_size_all(ring_size_all),
       .ring_base_all(ring_base_all),
       .dequeue_all(dequeue_all),
-      .in_abort_ring(abort_ring[IN_EPS:0] | in_halt_retire[IN_EPS:0]),
+      .in_abort_ring(in_stop_retire),
       .iso_in(iso_in),
       .stream_in(stream_in),
       .stream_release(stream_release),

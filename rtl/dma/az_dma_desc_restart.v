@@ -165,9 +165,13 @@ module az_dma_desc_restart #(
   wire release_void = late_busy_q ? release_void_q : held_clear_q[late_ep_q];
   wire stream_release_taken = late_take & late_stream & ~release_void;
   wire [15:0] rewind_settled;
+  // Count not negative, less a release not yet taken into it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] count_settled;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign stream_forget = ring_rewind & ~forgot_q & rewind_settled;
   // The retire of a failing ring writes its held completions as aborted, as an abort does
-  assign held_clear = stream_forget | in_abort_all | in_retire | ~stream_in;
+  assign held_clear = stream_forget | (in_abort_all & ~ring_rewind) | in_retire | ~stream_in;
   // Take the hold from a register, off the engine's take. The engine needs three cycles
   // from one take to the next, and the hold follows a take two cycles later.
   assign stream_full_hold = full_hold_q;
@@ -455,14 +459,15 @@ module az_dma_desc_restart #(
           !done_near;
       // The count less a release not yet taken into it is not negative exactly when that
       // release's length is acknowledged
+      assign count_settled[restart_gen] = release_hit_q[restart_gen] ?
+          oldest_acknowledged[restart_gen] : !restart_q[restart_gen][24];
       assign dst_in_rewind_ok[restart_gen] = !aborted_q[restart_gen] &&
           !in_abort_all[restart_gen] && !in_fail_wait[restart_gen] && !in_retire[restart_gen] &&
-          !in_halt_retire[restart_gen] &&
-          (release_hit_q[restart_gen] ?
-          oldest_acknowledged[restart_gen] : !restart_q[restart_gen][24]);
+          !in_halt_retire[restart_gen] && count_settled[restart_gen];
     end
     for (restart_gen = IN_EPS + 1; restart_gen < 16; restart_gen = restart_gen + 1) begin : g_absent
       assign rewind_settled[restart_gen] = 1'b1;
+      assign count_settled[restart_gen] = 1'b1;
     end
   endgenerate
 
