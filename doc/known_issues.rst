@@ -378,6 +378,12 @@ Weaknesses
        a status write error of a held completion while a descriptor is
        handed back, and what a halt of an isochronous IN ring does to
        completions whose bytes lie in a dropped kept packet was not traced.
+   * - Halt of an isochronous IN ring with held completions
+     - A fetch or status write error of an isochronous IN ring does not write
+       its held completions as aborted. They are written when the buffer
+       reports their packets as sent or missed, and HALTED shows only then.
+       In U3, where no ITP arrives, that waits for the resume. Found by
+       reading, not by a test.
    * - Cut packets at Gen 2
      - The host partner drops a Gen 2 header, link command or overlong DPP
        that ends in idle fill when an ordered set of Recovery follows, so a

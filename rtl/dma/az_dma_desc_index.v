@@ -225,7 +225,7 @@ module az_dma_desc_index #(
         end
       end
       for (scan = 0; scan < RINGS; scan = scan + 1) begin
-        if (ring_error[scan] && !halted_q[scan]) begin
+        if (ring_error[scan] && (!halted_q[scan] || halt_clear[scan])) begin
           halted_q[scan] <= 1'b1;
           cause_q[scan]  <= HALT_AXI;
         end
