@@ -52,19 +52,15 @@ Missed figures and open measurements
        reaches is not counted (`Coverage <coverage.rst>`_).
    * - Core and link clocks, ideal clocks
      - With ideal clocks the synthesis inside ``make pnr`` on the final RTL
-       misses 575 MHz by 75.0 ps on the large build, from the endpoint
-       buffer's IN acknowledgement count into the IN engine's parked byte
-       counts, and meets it by 7.1 ps on the small build. It misses
-       312.5 MHz on the link clock by 35.8 ps on the large build, from the
-       link receiver's frame alignment into its DPP queue, and by 52.2 ps on
-       the small build, from the bridge's crossing FIFO memory through the
-       read selection into the link transmitter's frame logic. The layout
-       estimate is met on both builds (+23.3 and +45.8 ps), and both builds
-       meet every clock after layout. The link and bridge logic did not
-       change in the last revisions, whose link clock figures with ideal
-       clocks were +12.3 ps (large) and +80.5 ps (small), and a layout of
-       the large build with only the APB change gave -256.2 ps on a crossing
-       FIFO path, so the worst path moves between units from run to run.
+       misses 575 MHz by 287.6 ps on the large build, from the select of the
+       stream restart count that sets it again after an aborted status, and
+       meets it by 13.8 ps on the small build. Its layout estimate misses by
+       4.9 ps on the large build and meets by 68.3 ps on the small one. It
+       meets 312.5 MHz on the link clock on both builds (+19.2 and
+       +25.3 ps). Both builds meet every clock after layout. The layout of
+       the revision before, whose core paths differ only in the DMA, gave
+       -230.7 ps with ideal clocks and -42.7 ps on the link clock on the
+       large build, so the worst path moves between units from run to run.
        Alone, the DMA (``make synth-unit UNIT=dma TOP=az_dma``) missed by
        51.9 ps with ideal clocks on an earlier revision, and the protocol
        layer alone (``make synth-unit UNIT=prot TOP=az_prot``) by 14.5 ps on

@@ -241,7 +241,7 @@ simulator with every control output known after reset
 ``make pnr-small`` for one build. Results go to ``build/pnr/<build>``.
 
 The figures below were measured by ``make pnr-large`` and ``make pnr-small``
-on seven revisions of this release, on an eight-core machine shared with
+on ten revisions of this release, on an eight-core machine shared with
 other jobs, with three or four threads for the large build and two or three
 for the small one. Revision D is the RTL at the start of the last round of
 changes. Revision E adds the APB fields held from the setup phase, the held
@@ -256,13 +256,26 @@ handed-back descriptor, the OUT packet voided by a disable, and the widened
 LFPS receive windows. Revision I adds to H only the APB error flag decoded
 from the held address in the first access cycle, with the write wait state,
 and was laid out on the large build alone with ``make pnr-layout-large``,
-which stops after the slack check. Revision J (commit 5fa4397), whose RTL
-differs from the final one only in three comments, adds the Gen 1
+which stops after the slack check. Revision J (commit 5fa4397) adds the Gen 1
 descrambler's kind decision at TSEQ symbol 16, the OUT void packet that
 issues no further burst and is left out of the length, the EP0 IN hand-back,
 the hand-back before a zero-length packet, the completion of a handed-back
 descriptor on an abort in the hand-back cycle and on a halt, and the channel
-that starts no fetch in the cycle in which it releases its ring.
+that starts no fetch in the cycle in which it releases its ring. Revision K
+(commit 5263cbe) adds the hand-back of started stream IN descriptors with the
+EOT fence in the IN channel, the OUT engine's queue of held write responses,
+the halt that shows only after a handed-back descriptor's status, the drop of
+parked OUT places and kept packets on every halt, the stop of a ring's
+descriptors on a fetch or status write error, the EP0 halt cleared by a new
+SETUP and the OUT ring that gives up its channel inside a packet. Revision L
+(commit e4014ec) adds the write master's count of open bursts taken from the
+registered response and a valid flag per write data entry. Revision M (commit
+03d3769) is the final RTL. It adds the EP0 halt held back in the cycle of a new
+SETUP, the retire of a stream IN ring's held completions on every halt and on
+an error completion, with the acknowledged count set again after them, the
+abort that leaves the held completions to a rewind requested before it,
+``CMD.CLEAR_HALT`` taken only once the halt shows, and the no-status halt of a
+parked OUT descriptor limited to its own fetch.
 
 ========== ======== ========= ========= ========= ========= ============ ============== ===========
 Build      Cells    WC setup  WC hold   BC setup  BC hold   Router DRC   Equivalence    Gate-level
@@ -280,6 +293,12 @@ small, H   108,724  164.10    56.55     424.20    9.42      0            proved 
 large, I   233,615  49.33     53.38     376.95    10.14     0            not run        not run
 large, J   234,713  62.64     51.90     364.75    13.83     0            proved         U0, 996 s
 small, J   109,262  165.83    58.31     423.82    13.29     0            proved         U0, 447 s
+large, K   236,077  -8.23     56.82     353.67    13.17     0            not run        not run
+small, K   110,974  205.23    57.90     436.78    10.53     0            proved         U0, 661 s
+large, L   236,263  -2.45     43.12     323.64    10.62     0            not run        not run
+small, L   110,801  205.01    59.28     440.99    14.50     0            not run        not run
+large, M   239,531  73.20     50.57     358.75    9.87      0            proved         GATE_L
+small, M   111,561  177.72    54.13     427.09    12.78     0            proved         U0, 394 s
 ========== ======== ========= ========= ========= ========= ============ ============== ===========
 
 The cell counts are those of synthesis, and the gate-level times are wall
@@ -305,7 +324,17 @@ touch its path: revision G, which changed only the stream logic, has
 +0.90 ps against +88.64 ps for revision F. From revision I on, the error
 flag is decoded from the held address in the first access cycle, so every
 APB input reaches a single flop with no logic before it, and the large build
-meets the slow corner by 49.33 ps (I) and 62.64 ps (J).
+meets the slow corner by 49.33 ps (I) and 62.64 ps (J). Revision K missed
+it by 8.23 ps from ``axi_bvalid`` to the write master's count of open bursts
+and by 7.05 ps from ``axi_wready`` to its count of write data entries, again
+with about 800 ps of hold buffers on each input. Revision L takes both counts
+off those inputs and misses by 2.45 ps on the ``axi_wdata`` outputs, whose
+write data entry is selected by a read pointer that fans out to every data
+bit. The small build of revision L stopped before its equivalence and
+gate-level runs finished, when the layout of the next revision began. The
+final revision M meets both corners on both builds, the large build by
+73.20 ps, with the ``axi_wdata`` output paths unchanged from L, which shows
+again how far this figure moves between runs.
 
 The crossing paths bounded by ``syn/pnr/corners.tcl`` have, at the slow
 corner, 408.49 ps of max-delay slack (core to link clock) and 65.86 ps of
@@ -316,7 +345,13 @@ min-delay slack (receive to link clock) on the large build of revision F and
 28.55 ps, and 1,084.51 and 29.59 ps at the fast corner. On revision J they are 402.95 and
 66.26 ps (large) and 338.29 and 65.92 ps (small), and 1,116.72 and 27.80 ps,
 and 1,091.37 and 29.68 ps at the fast corner, and on revision I (large)
-361.98 and 66.15 ps, and 1,097.33 and 29.23 ps.
+361.98 and 66.15 ps, and 1,097.33 and 29.23 ps. On revision K they are 348.52
+and 65.30 ps (large) and 427.49 and 64.65 ps (small), and 1,091.93 and
+29.56 ps, and 1,128.53 and 28.97 ps at the fast corner. On revision L they are
+389.68 and 63.14 ps (large) and 413.13 and 65.34 ps (small), and 1,117.49 and
+28.64 ps, and 1,123.36 and 29.31 ps. On revision M they are 374.37 and
+62.12 ps (large) and 406.00 and 66.08 ps (small), and 1,097.70 and 28.25 ps,
+and 1,122.71 and 29.56 ps at the fast corner.
 
 The synthesis runs inside these targets gave, with ideal clocks on the core,
 link and receive clocks, -149.2, -51.9 and +360.7 ps (large, D) and
@@ -325,18 +360,29 @@ and +9.0, +77.3 and +606.6 ps (small, E); -37.6, +93.0 and +500.2 ps (large,
 F) and -62.2, +65.7 and +715.6 ps (small, F); -157.9, +31.1 and +419.0 ps
 (large, G); -9.7, +12.3 and +416.8 ps (large, H) and -168.1, +80.5 and
 +746.8 ps (small, H); -118.1, -256.2 and +633.5 ps (large, I); and -75.0,
--35.8 and +394.7 ps (large, J) and +7.1, -52.2 and +907.8 ps (small, J). The worst core paths were the DMA's IN restart count (large, D,
+-35.8 and +394.7 ps (large, J) and +7.1, -52.2 and +907.8 ps (small, J);
+-136.2, -21.5 and +398.1 ps (large, K) and -5.8, -41.3 and +654.5 ps
+(small, K); -230.7, -42.7 and +477.3 ps (large, L) and +22.0, +82.5 and
++887.3 ps (small, L); and -287.6, +19.2 and +408.9 ps (large, M) and +13.8,
++25.3 and +748.7 ps (small, M). The worst core paths were the DMA's IN
+restart count (large, D,
 F and H), the protocol receiver's NRDY hold (large, G), the AXI write data
 outputs (small, F) and the IN channel's take pointer into the OUT engine's
 segment registers (small, H), the OUT aligner's pad stage (large, I) and
 the buffer's IN acknowledgement count into the IN engine's parked byte
-counts (large, J), and that of revision E was not recorded. The link clock
+counts (large, J), the select of the stream restart count that sets it
+again after an aborted status (large, M), and the engine's descriptor byte
+count into the stream restart logic's load offset (small, M). Those of
+revisions E, K and L were not recorded. The link clock misses of K and L
+(large and small) were not traced. None of the link or bridge logic changed
+from H to M. The link clock
 misses of revisions I and J run from the crossing FIFO memories of the
 bridge through the read selection into the link transmitter's frame and
 CRC logic (large, I, and small, J), bounded by the core period as every
 crossing path is, and from the link receiver's frame alignment into its DPP
-queue (large, J). None of the link or bridge logic changed between H and J.
-Every run met the layout estimate of synthesis.
+queue (large, J).
+Every run met the layout estimate of synthesis but the large build of
+revision M, which missed it by 4.9 ps and met both corners after layout.
 
 The RTL holds x constants and indexed reads that it leaves undefined out of
 range (the findings of the reference list them), so the equivalence check lets

@@ -124,9 +124,9 @@ Each figure names the make target that measured it.
 | Full-length training to U0 | reaches U0 | Gen 1 on both builds and Gen 2 (524,288 TSEQ) on the large build reach U0 | `make test-long` |
 | Bulk IN and OUT payload at Gen 2 | 1,000 MB/s | IN 1,111.5, OUT 1,118.6, both at once 1,067.3 IN and 1,082.6 OUT (MB/s, -5,300 to -300 ppm with SSC); IN 1,111.5, OUT 1,119.3, both 1,060.6 and 1,082.9 (-4,700 to +300 ppm); 1,024-byte packets, bursts of 16, unaligned buffers, 300 ns AXI latency, 90% ready and valid | `make test` (`g2_throughput_*`) |
 | 10,000 injected errors under full traffic, no payload lost, duplicated or reordered | every error gets its reaction | all twelve runs pass on commit 125b87f, before the last changes to the RTL, and were not run on the final RTL: 10,000 errors at Gen 1 on each build and 10,000 at Gen 2 on the large build, in runs of 2,500, with no wrong reaction and no byte lost, duplicated or reordered; 1,435 s and 2,929 CPU seconds with `JOBS=6` beside a CI run on an eight-core machine | `make test-errors` |
-| Layout of both builds | every net routed, no DRC violation, no negative slack at either corner | both builds of the final RTL pass whole (commit 5fa4397, whose RTL differs from the final only in three comments). Large: WC setup +62.64 ps, hold +51.90 ps, BC setup +364.75 ps, hold +13.83 ps. Small: WC setup +165.83 ps, hold +58.31 ps, BC setup +423.82 ps, hold +13.29 ps. No DRC violation, crossing bounds met, routed netlists proved equal to the RTL, and the synthesized netlists train to U0 at full length from X with every control output known ([doc/timing.rst](doc/timing.rst)) | `make pnr` |
-| Core clock at the slow corner | 575 MHz | met after layout on both builds of the final RTL (+62.64 ps large, +165.83 ps small); with ideal clocks missed by 75.0 ps (large) and met by 7.1 ps (small) | `make pnr` |
-| Link clocks at the slow corner | 312.5 MHz | met after layout on both builds; ideal clocks: link clock missed by 35.8 ps (large) and 52.2 ps (small), receive clock +394.7 and +907.8 ps ([doc/known_issues.rst](doc/known_issues.rst)) | `make pnr` |
+| Layout of both builds | every net routed, no DRC violation, no negative slack at either corner | both builds of the final RTL (commit 03d3769) pass whole. Large: WC setup +73.20 ps, hold +50.57 ps, BC setup +358.75 ps, hold +9.87 ps. Small: WC setup +177.72 ps, hold +54.13 ps, BC setup +427.09 ps, hold +12.78 ps. No DRC violation, crossing bounds met, routed netlists proved equal to the RTL, and the synthesized netlists train to U0 at full length from X with every control output known. Two earlier layouts of this round's repairs missed the slow corner on the large build, by 8.23 ps and 2.45 ps on AXI write paths ([doc/timing.rst](doc/timing.rst)) | `make pnr` |
+| Core clock at the slow corner | 575 MHz | met after layout on both builds of the final RTL (+73.20 ps large, +177.72 ps small); with ideal clocks missed by 287.6 ps (large) and met by 13.8 ps (small) ([doc/known_issues.rst](doc/known_issues.rst)) | `make pnr` |
+| Link clocks at the slow corner | 312.5 MHz | met after layout on both builds; with ideal clocks the link clock is met by 19.2 ps (large) and 25.3 ps (small) and the receive clock by 408.9 and 748.7 ps | `make pnr` |
 | Line and branch coverage of `rtl/` | 90% each | 97.7% of lines (3,556 of 3,641) and 97.7% of branches (2,582 of 2,642) over the unit lists and the top-level tests of `dv/coverage/top.tests`, from 277 merged runs; 112 of 113 cover points hit, the other (the Loopback state, not built) listed ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Mutants | 30 killed or proved equivalent, at most two waived | 50 rows (30 drawn across the units at first, 4 added for the stream modules and 16 drawn over the files that had none): 49 killed, 1 proved equivalent, none waived | `make mutants` |
 | Formal proofs | every proof passes | 11 of 11 pass, unbounded, 270 s with the proofs side by side on six jobs (799 CPU seconds) | `make formal` |
