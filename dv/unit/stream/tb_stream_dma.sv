@@ -2886,6 +2886,157 @@ module tb_stream_dma;
     serve_out(ep, 4, 300, "OUT stream 4 after the error");
   endtask
 
+  // Cycles of the first context error of a load and of the last CLEAR_HALT, as the ring engine sees them
+  longint error_cycle = -1, clear_cycle = -1;
+  bit clear_taken = 0, clear_hit = 0;
+
+  always @(posedge clk) begin
+    if (err_axi != 0 && error_cycle < 0) error_cycle = cycle;
+    if (cmd_valid && cmd_bits[1]) begin
+      clear_cycle = cycle;
+      clear_taken = u_dma.u_desc.u_index.halt_clear[{~cmd_in, cmd_ep}];
+      clear_hit = clear_taken && u_dma.u_desc.u_index.ring_error[{~cmd_in, cmd_ep}];
+    end
+  end
+
+  // Write CMD.CLEAR_HALT so that the engine takes it in the given cycle
+  task automatic clear_halt_at(input int out, input int ep, input longint when);
+    register_port.get(1);
+    @(posedge clk);
+    while (cycle < when - 1) @(posedge clk);
+    cmd_valid <= 1;
+    cmd_in <= !out;
+    cmd_ep <= 4'(ep);
+    cmd_bits <= 5'b00010;
+    cmd_stream <= 8'd0;
+    @(posedge clk);
+    cmd_valid <= 0;
+    register_port.put(1);
+  endtask
+
+  // Context reads of one endpoint's array in the access log
+  function automatic int context_reads(input int out, input int ep);
+    int count = 0;
+    foreach (context_log[n])
+      if (!context_log[n].write && context_log[n].addr >= array_base[out][ep] &&
+          context_log[n].addr < array_base[out][ep] + 32'h1000)
+        count++;
+    return count;
+  endfunction
+
+  // Load a stream whose context read fails, and return the cycles from the load to the error.
+  // The halt is sampled shortly after the unload, into halt_after.
+  task automatic failed_load(input int ep, input int id, input longint clear_offset,
+                             input longint lead, input string what, output longint delay,
+                             output logic [3:0] halt_after);
+    int unloads = unload_count[1][ep];
+    int errors_before = axi_errors;
+    int reads_before = context_reads(1, ep);
+    int reads;
+    longint load_cycle;
+    error_cycle = -1;
+    set_load(1, ep, 1, id);
+    load_cycle = cycle;
+    if (lead >= 0) begin
+      fork
+        clear_halt_at(1, ep, load_cycle + lead + clear_offset);
+      join_none
+    end
+    wait_unload(1, ep, unloads, what);
+    wait fork;
+    delay = error_cycle - load_cycle;
+    repeat (20) @(posedge clk);
+    halt_after = halt_reg(1, ep);
+    check(error_cycle >= 0, $sformatf("%s: no context error seen", what));
+    check(axi_detail[9:8] == 2'd3 && axi_detail[3:0] == ep && !axi_detail[7], $sformatf(
+          "%s: error detail %08x", what, axi_detail));
+
+    // Wait for the read port to go idle. The failed context is read once more, because the
+    // load is dropped only in the cycle after the unload.
+    repeat (600) @(posedge clk);
+    check(reads_open == 0 && !str_out_load[ep], $sformatf("%s: context read still open", what));
+    reads = context_reads(1, ep) - reads_before;
+    $display("tb_stream_dma: %s: %0d context reads, %0d errors counted", what, reads,
+             axi_errors - errors_before);
+    check(reads >= 1 && axi_errors - errors_before == reads, $sformatf(
+          "%s: error log counted %0d errors for %0d failed context reads", what,
+          axi_errors - errors_before, reads));
+  endtask
+
+  // CMD.CLEAR_HALT of a halted OUT stream ring a few cycles either side of the context read
+  // error of its next load. The error must halt the ring again unless the clear comes later.
+  task automatic run_ctx_error_clear_halt();
+    int ep = 2;
+    int id = 5;
+    int hits = 0;
+    longint delay, measured;
+    logic [3:0] halt;
+    setup_endpoint(1, ep);
+    for (int s = 1; s <= 32; s++) setup_stream(1, ep, s, 3, 0);
+    post(1, ep, id, 1000, 0);
+    publish(1, ep, id);
+    @(posedge clk);
+
+    // Hold the memory to a fixed latency, so that each load takes as long as the first
+    busy_pct = 0;
+    err_lo = context_addr(1, ep, id);
+    err_hi = err_lo + 16;
+
+    // Halt the ring with a failed load, and time the error
+    $display("tb_stream_dma: context read error halts OUT %0d", ep);
+    failed_load(ep, id, 0, -1, "first failed load", delay, halt);
+    check(halt == 4'b0011, $sformatf("first failed load: halt %b, expected cause 1", halt));
+    $display("tb_stream_dma: context error %0d cycles after the load", delay);
+
+    for (longint offset = -3; offset <= 3; offset++) begin
+      string what = $sformatf("CLEAR_HALT at error offset %0d", offset);
+      longint pass_delay;
+
+      // Halt the ring again after a pass whose clear came after the error
+      if (!halt_reg(1, ep) [0]) begin
+        failed_load(ep, id, 0, -1, {what, ", halting load"}, pass_delay, halt);
+        check(pass_delay == delay, $sformatf("%s: halting load error after %0d cycles, expected %0d",
+                                             what, pass_delay, delay));
+      end
+      check(halt_reg(1, ep) == 4'b0011, $sformatf("%s: halt %b before the clear", what,
+                                                  halt_reg(1, ep)));
+
+      clear_cycle = -1;
+      clear_taken = 0;
+      clear_hit = 0;
+      failed_load(ep, id, offset, delay, what, pass_delay, halt);
+      measured = clear_cycle - error_cycle;
+      if (clear_hit) hits++;
+      $display("tb_stream_dma: %s, clear %0d cycles from the error, taken %b, same cycle %b, halt %b",
+               what, measured, clear_taken, clear_hit, halt);
+      check(clear_cycle >= 0 && clear_taken, $sformatf("%s: CLEAR_HALT not taken", what));
+      check(measured == offset, $sformatf("%s: clear %0d cycles from the error", what, measured));
+      check(clear_hit == (measured == 0), $sformatf("%s: same-cycle flag %b", what, clear_hit));
+      check(pass_delay == delay, $sformatf("%s: error after %0d cycles, expected %0d", what,
+                                           pass_delay, delay));
+      if (measured <= 0)
+        check(halt == 4'b0011, $sformatf(
+              "%s: halt %b, expected the ring halted again with cause 1", what, halt));
+      else
+        check(halt == 4'b0000, $sformatf(
+              "%s: halt %b, expected the halt cleared after the error", what, halt));
+    end
+    $display("tb_stream_dma: %0d of 7 passes took CLEAR_HALT in the cycle of the error", hits);
+    check(hits > 0, "no pass took CLEAR_HALT in the cycle of the context error");
+
+    // Clear the halt, and serve the stream once its context reads again
+    set_load(1, ep, 0, id);
+    err_lo = -1;
+    err_hi = -1;
+    busy_pct = 30;
+    command(1, ep, 5'b00010, 0);
+    repeat (10) @(posedge clk);
+    check(halt_reg(1, ep) == 0, $sformatf("halt %b not cleared", halt_reg(1, ep)));
+    unload_count[1][ep] = 0;
+    end_count[1][ep] = 0;
+    serve_out(ep, id, 300, "OUT stream after the context errors");
+  endtask
+
   // Two IN endpoints at once with up to twelve descriptors per transfer, many of them
   // short, and slots for sixteen packets, so that rings reach their limit of waiting
   // descriptors inside packets and hand the channel to each other
@@ -3949,6 +4100,7 @@ module tb_stream_dma;
       "in_fetch_halt_kept": run_in_fetch_halt_kept();
       "in_fetch_halt_resume": run_in_fetch_halt_resume();
       "in_rewind_abort": run_in_rewind_abort();
+      "ctx_error_clear_halt": run_ctx_error_clear_halt();
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
     repeat (100) @(posedge clk);
