@@ -380,6 +380,15 @@ Weaknesses
        reports their packets as sent or missed, and HALTED shows only then.
        In U3, where no ITP arrives, that waits for the resume. Found by
        reading, not by a test.
+   * - Failed stream context load
+     - A stream context read that gets an error response is issued twice,
+       because the stream logic drops the load only in the cycle after the
+       unload, in which the ring starts a second read. The error log counts
+       two errors for the one load, and the second error, about 180 cycles
+       after the first, halts the ring again, so a ``CMD.CLEAR_HALT`` written
+       between them is undone. Seen in ``stream_dma_ctx_error_clear_halt``,
+       which samples the halt before the second error and does not check the
+       number of reads.
    * - Cut packets at Gen 2
      - The host partner drops a Gen 2 header, link command or overlong DPP
        that ends in idle fill when an ordered set of Recovery follows, so a
