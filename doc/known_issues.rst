@@ -23,9 +23,10 @@ Features not built
 Failing tests
 -------------
 
-Two tests of ``make test`` are listed in ``dv/known_failures.txt``:
+Three tests of ``make test`` are listed in ``dv/known_failures.txt``:
 ``lfps_delay_u1_exit_large`` and ``lfps_delay_u1_exit_small`` fail as
-described under Exit LFPS against Ping.LFPS.
+described under Exit LFPS against Ping.LFPS, and ``dma_iso_fetch_error_held``
+fails as described under Halt of an isochronous IN ring with held completions.
 
 All twelve runs of ``make test-errors``, which runs outside CI, passed with
 no wrong reaction on commit 125b87f (`Link error and low-power verification
@@ -382,8 +383,14 @@ Weaknesses
      - A fetch or status write error of an isochronous IN ring does not write
        its held completions as aborted. They are written when the buffer
        reports their packets as sent or missed, and HALTED shows only then.
-       In U3, where no ITP arrives, that waits for the resume. Found by
-       reading, not by a test.
+       In U3, where no ITP arrives, that waits for the resume. Only an abort
+       or a failing completion of the channel starts the retire of the held
+       descriptors in ``az_dma_desc_iso``, and a fetch or status write error
+       completes no descriptor. ``dma_iso_fetch_error_held`` fails a fetch
+       behind two held completions, with the fetch before and 0 to 12 cycles
+       after the report of the first packet. HALTED still reads 0 after 3,000
+       cycles, and the held completions are written with code 1 or 7 once
+       their packets are reported. A status write error was not run.
    * - Cut packets at Gen 2
      - The host partner drops a Gen 2 header, link command or overlong DPP
        that ends in idle fill when an ordered set of Recovery follows, so a

@@ -4027,6 +4027,96 @@ module tb_dma;
                        offset));
   endtask
 
+  // Watch that CONSUMER stays put while HALTED reads 1, for one ring
+  bit still_watch = 0;
+  int still_out = 0, still_ep = 0;
+  int still_at = -1;
+  always @(posedge clk) begin
+    if (still_watch && halt(still_out, still_ep)[0] === 1'b1) begin
+      if (still_at < 0) still_at = consumer(still_out, still_ep);
+      else if (consumer(still_out, still_ep) != still_at) begin
+        fail($sformatf("%s %0d: CONSUMER moved from %0d to %0d while HALTED read 1",
+                       still_out ? "OUT" : "IN", still_ep, still_at, consumer(still_out, still_ep)));
+        still_at = consumer(still_out, still_ep);
+      end
+    end else begin
+      still_at = -1;
+    end
+  end
+
+  // A fetch error of an isochronous IN ring whose two earlier completions are held, swept
+  // against the report of the first held packet. The held completions not yet reported are
+  // written as aborted, and HALTED shows without waiting for the buffer.
+  task automatic test_iso_fetch_error_held();
+    desc_t desc;
+    byte data[$];
+    int first, base, reported;
+    longint start;
+    string what;
+    setup_ring(0, 3, HIGH + 64'h3400, 4, 512);
+    in_cfg[32*3+1+:2] = 2'd1;
+    iso_model[3] = 1;
+    repeat (4) @(posedge clk);
+    still_out = 0; still_ep = 3; still_watch = 1;
+    for (int offset = -1; offset < 13; offset++) begin
+      what = offset < 0 ? "isochronous IN fetch error with two held completions" :
+          $sformatf("isochronous IN fetch error %0d cycles after a held packet is reported", offset);
+      $display("tb_dma: %s", what);
+      first = in_packets[3].size();
+      base = producer[0][3];
+      for (int d = 0; d < 2; d++) post_one_in(3, HIGH + 64'hC_8000 + 64'h400 * d, 200, 0, desc, data);
+      wait_packets(3, first + 2, {what, ", two packets held"});
+      repeat (200) @(posedge clk);
+      desc.addr = HIGH + 64'hC_9000; desc.len = 100; desc.eot = 1; desc.ioc = 0;
+      err_lo = desc_address(0, 3, base + 2);
+      err_hi = err_lo + 8;
+      reported = 0;
+      fork
+        if (offset >= 0) begin
+          iso_report(3, 0, what);
+          reported = 1;
+        end
+        begin
+          if (offset >= 0) repeat (offset) @(posedge clk);
+          post(0, 3, desc);
+        end
+      join
+      start = cycle;
+      while (halt(0, 3)[0] !== 1'b1 && cycle - start < 3000) @(posedge clk);
+      err_lo = -1; err_hi = -1;
+      $display("tb_dma: %s, halt 0x%x after %0d cycles, CONSUMER %0d, ring halt pending %0d",
+               what, halt(0, 3), int'(cycle - start), consumer(0, 3) - base,
+               u_dma.u_desc.u_index.halted_q[3]);
+      if (halt(0, 3) !== 4'b0011)
+        fail($sformatf("%s: halt 0x%x 3000 cycles after the fetch error, expected 0x3", what,
+                       halt(0, 3)));
+      if (((consumer(0, 3) - base - 2) & 16'hFFFF) != 0)
+        fail($sformatf("%s: CONSUMER %0d, expected %0d", what, consumer(0, 3), base + 2));
+      if (reported) check_status(0, 3, base, 1, 200, what);
+      for (int d = reported; d < 2; d++) check_status(0, 3, base + d, 3, 0, what);
+      if (status_of(0, 3, base + 2) !== 32'd0)
+        fail($sformatf("%s: failed descriptor has status 0x%08x", what, status_of(0, 3, base + 2)));
+
+      // Report what is left so the next pass starts clean
+      while (in_taken[3] < in_packets[3].size()) iso_report(3, 1, {what, ", clean up"});
+      wait_consumer(0, 3, base + 2, {what, ", clean up"});
+      repeat (100) @(posedge clk);
+      $display("tb_dma: %s, after the reports halt 0x%x, statuses 0x%08x 0x%08x", what, halt(0, 3),
+               status_of(0, 3, base), status_of(0, 3, base + 1));
+      if (halt(0, 3) !== 4'b0011) fail($sformatf("%s: halt 0x%x after the reports", what, halt(0, 3)));
+
+      // Resume, and send the descriptor whose fetch failed
+      first = in_packets[3].size();
+      command(0, 3, 5'b00010);
+      wait_packets(3, first + 1, {what, ", resume"});
+      iso_report(3, 0, {what, ", resume"});
+      wait_consumer(0, 3, base + 3, {what, ", resume"});
+      repeat (50) @(posedge clk);
+      check_status(0, 3, base + 2, 1, 100, {what, ", resume"});
+    end
+    still_watch = 0;
+  endtask
+
   string test_name;
 
   initial begin
@@ -4113,6 +4203,7 @@ module tb_dma;
       "wb_error_wait": test_wb_error_wait();
       "release_abort": test_release_abort();
       "release_abort_out": test_release_abort_out();
+      "iso_fetch_error_held": test_iso_fetch_error_held();
       default: $fatal(1, "FATAL unknown test %s", test_name);
     endcase
 
