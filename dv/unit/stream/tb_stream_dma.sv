@@ -3910,6 +3910,281 @@ module tb_stream_dma;
     check_status(0, ep, id, failed, 1, next_len, "resume, new descriptor");
   endtask
 
+  // Stop a stream IN ring near its rewind request, either by clearing CFG.ENABLE DELAY cycles
+  // after the request (kind 0) or by a status write error of its first held completion, the
+  // request coming DELAY cycles after the host acknowledges that completion (kind 1). Either
+  // order must leave one status per completed descriptor in ring order, a halt that shows by
+  // itself, and a context that resumes from the first unacknowledged byte.
+  task automatic rewind_stop_once(input int ep, input int id, input int kind, input int delay,
+                                  input string what);
+    int unloads = unload_count[0][ep];
+    int first = streams[0][ep][id].consumer;
+    int lengths[3] = '{300, 300, 3000};
+    int written = 0;
+    int skipped;
+    int consumer;
+    int halted_consumer;
+    int offset;
+    int behind;
+    longint reference;
+    logic [31:0] status;
+    post(0, ep, id, lengths[0], 0);
+    post(0, ep, id, lengths[1], 0);
+    post(0, ep, id, lengths[2], 1);
+    publish(0, ep, id);
+    in_packets[ep].delete();
+    acks_left[ep] = 0;
+    set_load(0, ep, 1, id);
+    for (int n = 0; n < 20000 && in_held[ep] < in_slots; n++) @(posedge clk);
+    repeat (300) @(posedge clk);
+    check(in_rewind_ok[ep], $sformatf("%s: rewind not allowed with nothing acknowledged", what));
+
+    // Refuse, and disable the endpoint a few cycles later
+    if (kind == 0) begin
+      @(posedge clk);
+      str_in_rewind[ep] <= 1;
+      repeat (delay) @(posedge clk);
+      in_cfg[32*ep] <= 1'b0;
+    end else begin
+      // Fail the status write of the first completion, which the first packet acknowledges
+      err_lo = status_addr(ep, id, first);
+      err_hi = err_lo + 8;
+      reference = cycle + 5;
+      forced_ack_cycle[ep] = reference;
+      while (cycle < reference + delay) @(posedge clk);
+      $display("tb_stream_dma: %s: rewind requested with rewind allowed %b, halt %b", what,
+               in_rewind_ok[ep], halt_reg(0, ep));
+      // The protocol layer rewinds only where the DMA allows, and unloads the stream otherwise
+      if (kind == 1 && in_rewind_ok[ep]) str_in_rewind[ep] <= 1;
+      if (kind == 2) command(0, ep, 5'b00001, id);
+      if (kind == 3) in_cfg[32*ep] <= 1'b0;
+    end
+    repeat (2) @(posedge clk);
+    in_dropped[ep] = 1;
+    in_held[ep] = 0;
+    in_packets[ep].delete();
+    acks_left[ep] = -1;
+
+    // The halt must show by itself
+    for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+    halted_consumer = consumer_reg(0, ep);
+    if (kind == 1) $display("tb_stream_dma: %s: halt shows %0d cycles after the acknowledgement",
+                            what, cycle - reference);
+    forced_ack_cycle[ep] = -1;
+    $display("tb_stream_dma: %s: halt %b, CONSUMER register %0d (first %0d)", what,
+             halt_reg(0, ep), halted_consumer, first);
+    if (kind < 2)
+      check(halt_reg(0, ep) == (kind == 0 ? 4'b1001 : 4'b0011), $sformatf(
+            "%s: halt %b, expected cause %0d", what, halt_reg(0, ep), kind == 0 ? 4 : 1));
+    else
+      check(halt_reg(0, ep) == 4'b1001 || halt_reg(0, ep) == 4'b0011, $sformatf(
+            "%s: halt %b, expected cause 1 or 4", what, halt_reg(0, ep)));
+    repeat (200) @(posedge clk);
+    err_lo = -1;
+    err_hi = -1;
+    if (kind == 0 || kind == 3) in_cfg[32*ep] <= 1'b1;
+    set_load(0, ep, 0, id);
+    wait_unload(0, ep, unloads, what);
+    consumer = get16(context_addr(0, ep, id) + 12);
+    offset = context_offset(ep, id);
+    behind = (consumer - first) & 16'hFFFF;
+
+    // A failed status write leaves its word as software wrote it
+    skipped = 0;
+    if (kind >= 1) begin
+      status = get32(status_addr(ep, id, first) + 4);
+      check(!status[31], $sformatf("%s: status %08x written despite its error", what, status));
+      skipped = 1;
+    end
+    for (int k = skipped; k < 3; k++) begin
+      status = get32(status_addr(ep, id, first + k) + 4);
+      if (status[31]) written++;
+      if (status[31]) check(written == k + 1 - skipped, $sformatf(
+          "%s: status %0d written as %08x after an unwritten one", what, k, status));
+    end
+    $display("tb_stream_dma: %s: context CONSUMER %0d OFFSET %0d, %0d statuses written", what,
+             consumer, offset, written);
+    check(behind == written + skipped, $sformatf(
+          "%s: context CONSUMER %0d with %0d statuses written from %0d", what, consumer,
+          written, first));
+    check(consumer_reg(0, ep) == consumer && halted_consumer == consumer, $sformatf(
+          "%s: CONSUMER register %0d at the halt and %0d after it, context CONSUMER %0d", what,
+          halted_consumer, consumer_reg(0, ep), consumer));
+    check(behind > 2 || offset < lengths[behind], $sformatf(
+          "%s: context OFFSET %0d past descriptor %0d", what, offset, behind));
+    if (kind >= 2)
+      check(behind == 3, $sformatf("%s: context CONSUMER %0d, expected %0d past the stop", what,
+                                   consumer, (first + 3) & 16'hFFFF));
+    if (kind == 1 && behind == 1)
+      check(offset == MAX_PACKET - lengths[0], $sformatf(
+            "%s: context OFFSET %0d, expected %0d acknowledged", what, offset,
+            MAX_PACKET - lengths[0]));
+
+    // Clear the halt and take the rest of the transfer from the context
+    command(0, ep, 5'b00010, 0);
+    repeat (10) @(posedge clk);
+    check(halt_reg(0, ep) == 0, $sformatf("%s: halt %b after CLEAR_HALT", what,
+                                          halt_reg(0, ep)));
+    if (behind <= 2 && offset < lengths[behind]) begin
+      streams[0][ep][id].consumer = consumer;
+      resume_in(ep, id, offset, 3 - behind, {what, ", resumed"});
+    end else begin
+      streams[0][ep][id].consumer = consumer;
+    end
+  endtask
+
+  task automatic run_in_rewind_stop();
+    string stop_name[4] = '{"disabled", "rewind requested", "aborted", "disabled"};
+    int ep = 1;
+    int kind;
+    int only;
+    int last;
+    if (!$value$plusargs("KIND=%d", kind)) kind = 0;
+    if (!$value$plusargs("DELAY=%d", only)) only = -1;
+    if (!$value$plusargs("LAST=%d", last)) last = 12;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    for (int id = 1; id <= 32; id++) setup_stream(0, ep, id, 3, $urandom % 65536);
+    @(posedge clk);
+    busy_pct = 0;
+    fixed_align = 0;
+    for (int delay = 0; delay <= last; delay++)
+      if (only < 0 || delay == only) rewind_stop_once(ep, 1 + delay % 32, kind, delay, $sformatf(
+                        "IN stream %0d, %s %0d cycles %s", 1 + delay % 32,
+                        stop_name[kind], delay,
+                        kind == 0 ? "after its rewind" : "after the acknowledgement of a failed status"));
+  endtask
+
+  // Fail the status write of a held completion of a stream that waits inside its next
+  // descriptor, while endpoint 2 starts a transfer DELAY cycles after the acknowledgement, so the
+  // halt meets the hand-back in every order. The halt must write the started descriptor as
+  // aborted with the bytes it placed, after the failed write, before HALTED shows.
+  task automatic status_error_handed_once(input int ep, input int other, input int id,
+                                          input int other_id, input int delay,
+                                          input string what, input int abort_at = -1);
+    int unloads;
+    int first;
+    int backs = hand_backs[ep];
+    int taken;
+    longint reference;
+    longint addr0, addr1;
+    int place0 = -1, place1 = -1;
+    logic [31:0] status;
+    setup_stream(0, ep, id, 3, $urandom % 65536);
+    unloads = unload_count[0][ep];
+    first = streams[0][ep][id].consumer;
+    post(0, ep, id, 400, 0);
+    post(0, ep, id, 3000, 0);
+    post(0, ep, id, 100, 1);
+    publish(0, ep, id);
+    acks_left[ep] = 0;
+    in_packets[ep].delete();
+    set_load(0, ep, 1, id);
+    wait_filled(ep, in_slots, what);
+    status_log.delete();
+
+    // Acknowledge the first packet, whose completion's status write fails
+    if (abort_at < 0) begin
+      err_lo = status_addr(ep, id, first);
+      err_hi = err_lo + 8;
+    end
+    reference = cycle + 610;
+    forced_ack_cycle[ep] = reference;
+    post(0, other, other_id, 1500, 1);
+    publish(0, other, other_id);
+    fork
+      if (abort_at >= 0) begin
+        while (cycle < reference + abort_at) @(posedge clk);
+        command(0, ep, 5'b00001, id);
+      end
+    join_none
+    while (cycle < reference + delay - 600) @(posedge clk);
+    fork
+      serve_in(other, other_id, {what, ", endpoint 2"});
+      begin
+        for (int n = 0; n < 20000 && !halt_reg(0, ep) [0]; n++) @(posedge clk);
+        taken = in_packets[ep].size();
+        in_dropped[ep] = 1;
+        in_held[ep] = 0;
+        in_packets[ep].delete();
+        acks_left[ep] = -1;
+      end
+    join
+    forced_ack_cycle[ep] = -1;
+    err_lo = -1;
+    err_hi = -1;
+    $display("tb_stream_dma: %s: halt %b, %0d hand-backs, CONSUMER %0d (first %0d)", what,
+             halt_reg(0, ep), hand_backs[ep] - backs, consumer_reg(0, ep), first);
+    $display("tb_stream_dma: %s: statuses %08x %08x, %0d packets taken before the halt", what,
+             get32(status_addr(ep, id, first) + 4), get32(status_addr(ep, id, first + 1) + 4),
+             taken);
+    check(halt_reg(0, ep) == (abort_at < 0 ? 4'b0011 : 4'b1001), $sformatf(
+          "%s: halt %b, expected cause %0d", what, halt_reg(0, ep), abort_at < 0 ? 1 : 4));
+    status = get32(status_addr(ep, id, first) + 4);
+    if (abort_at < 0)
+      check(!status[31], $sformatf("%s: failed status written as %08x", what, status));
+    // The length also counts the bytes of the dropped packet that was being filled
+    status = get32(status_addr(ep, id, first + 1) + 4);
+    check(status[31] && status[27:24] == 4'd3 && status[23:0] >= taken * MAX_PACKET - 400 &&
+          status[23:0] < (taken + 1) * MAX_PACKET - 400, $sformatf(
+          "%s: started descriptor status %08x, expected code 3 and %0d bytes placed", what,
+          status, taken * MAX_PACKET - 400));
+    status = get32(status_addr(ep, id, first + 2) + 4);
+    check(!status[31], $sformatf("%s: queued descriptor status %08x written", what, status));
+    check(consumer_reg(0, ep) == ((first + 2) & 16'hFFFF), $sformatf(
+          "%s: CONSUMER %0d at the halt, expected %0d", what, consumer_reg(0, ep),
+          (first + 2) & 16'hFFFF));
+    addr0 = status_addr(ep, id, first);
+    addr1 = status_addr(ep, id, first + 1);
+    foreach (status_log[n]) begin
+      if (status_log[n] == addr0 && place0 < 0) place0 = n;
+      if (status_log[n] == addr1 && place1 < 0) place1 = n;
+    end
+    check(place0 >= 0 && place1 > place0, $sformatf(
+          "%s: status writes out of ring order (first at %0d, second at %0d)", what, place0,
+          place1));
+
+    // Unload with CONSUMER past the two, and clear the halt
+    set_load(0, ep, 0, id);
+    wait_unload(0, ep, unloads, what);
+    check(get16(context_addr(0, ep, id) + 12) == ((first + 2) & 16'hFFFF) &&
+          context_offset(ep, id) == 0, $sformatf(
+          "%s: context CONSUMER %0d OFFSET %0d, expected %0d and 0", what,
+          get16(context_addr(0, ep, id) + 12), context_offset(ep, id), (first + 2) & 16'hFFFF));
+    check(consumer_reg(0, ep) == ((first + 2) & 16'hFFFF), $sformatf(
+          "%s: CONSUMER register %0d after the unload", what, consumer_reg(0, ep)));
+    streams[0][ep][id].consumer = (first + 2) & 16'hFFFF;
+    command(0, ep, 5'b00010, 0);
+    repeat (10) @(posedge clk);
+    check(halt_reg(0, ep) == 0, $sformatf("%s: halt not cleared", what));
+  endtask
+
+  task automatic run_in_hand_back_status_error();
+    int ep = 1;
+    int other = 2;
+    int last;
+    int only;
+    int abort_at;
+    if (!$value$plusargs("ABORT_AT=%d", abort_at)) abort_at = -1;
+    int from;
+    if (!$value$plusargs("LAST=%d", last)) last = 800;
+    if (!$value$plusargs("FROM=%d", from)) from = 0;
+    if (!$value$plusargs("DELAY=%d", only)) only = -1;
+    in_slots = 4;
+    setup_endpoint(0, ep);
+    setup_endpoint(0, other);
+    for (int id = 1; id <= 32; id++) setup_stream(0, ep, id, 3, $urandom % 65536);
+    for (int id = 1; id <= 32; id++) setup_stream(0, other, id, 3, $urandom % 65536);
+    @(posedge clk);
+    busy_pct = 0;
+    fixed_align = 0;
+    for (int delay = from; delay <= last; delay++)
+      if (only < 0 || delay == only)
+        status_error_handed_once(ep, other, 1 + delay % 32, 1 + delay % 32, delay, $sformatf(
+            "IN stream %0d, status write error, endpoint 2 loaded %0d cycles after the acknowledgement",
+            1 + delay % 32, delay - 600), abort_at);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "in";
     repeat (4) @(posedge clk);
@@ -3949,6 +4224,8 @@ module tb_stream_dma;
       "in_fetch_halt_kept": run_in_fetch_halt_kept();
       "in_fetch_halt_resume": run_in_fetch_halt_resume();
       "in_rewind_abort": run_in_rewind_abort();
+      "in_rewind_stop": run_in_rewind_stop();
+      "in_hand_back_status_error": run_in_hand_back_status_error();
       default: $fatal(1, "FATAL unknown test %s", test);
     endcase
     repeat (100) @(posedge clk);
