@@ -396,6 +396,13 @@ Weaknesses
        between them is undone. Seen in ``stream_dma_ctx_error_clear_halt``,
        which samples the halt before the second error and does not check the
        number of reads.
+   * - Length of an aborted stream IN descriptor
+     - When an abort or halt finds a started stream IN descriptor with a
+       packet partly filled, its aborted status counts the bytes of that
+       dropped packet too (1,648 bytes of committed packets reported as
+       1,712 to 1,840 in the hand-back sweeps of ``dv/unit/stream``), so the
+       length can include bytes that the host never received. The DMA guide
+       does not say which of the two the length counts.
    * - Cut packets at Gen 2
      - The host partner drops a Gen 2 header, link command or overlong DPP
        that ends in idle fill when an ordered set of Recovery follows, so a
