@@ -297,7 +297,7 @@ large, K   236,077  -8.23     56.82     353.67    13.17     0            not run
 small, K   110,974  205.23    57.90     436.78    10.53     0            proved         U0, 661 s
 large, L   236,263  -2.45     43.12     323.64    10.62     0            not run        not run
 small, L   110,801  205.01    59.28     440.99    14.50     0            not run        not run
-large, M   239,531  73.20     50.57     358.75    9.87      0            proved         GATE_L
+large, M   239,531  73.20     50.57     358.75    9.87      0            proved         U0, 1,075 s
 small, M   111,561  177.72    54.13     427.09    12.78     0            proved         U0, 394 s
 ========== ======== ========= ========= ========= ========= ============ ============== ===========
 

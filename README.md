@@ -73,7 +73,7 @@ The following work and are covered by the top-level and unit tests listed in
 
 Loopback (later work) is not built. A stream IN descriptor without EOT must
 hold at least an eighth of the maximum packet size
-([doc/interface.rst](doc/interface.rst), Refused IN streams). Loopback, the two
+([doc/interface.rst](doc/interface.rst), Refused IN streams). Loopback, the three
 failing tests of `make test`, every missed figure and the known weaknesses
 are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
