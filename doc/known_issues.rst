@@ -28,11 +28,14 @@ Three tests of ``make test`` are listed in ``dv/known_failures.txt``:
 described under Exit LFPS against Ping.LFPS, and ``dma_iso_fetch_error_held``
 fails as described under Halt of an isochronous IN ring with held completions.
 
-All twelve runs of ``make test-errors``, which runs outside CI, passed with
-no wrong reaction on commit 125b87f (`Link error and low-power verification
-<verification_errors.rst>`_). They were not run again on the final RTL, which
-changes the APB write timing, the Gen 1 descrambler's kind decision and the
-DMA's hand-back, abort and OUT disable paths.
+Of the twelve runs of ``make test-errors``, which runs outside CI, ten
+passed on the final RTL. ``traffic_errors_10k_small_0`` and
+``traffic_errors_10k_small_3`` failed because the reference reaction of a
+CRC-5 on LGOOD allows no LCRD order error, while the damaged LGOOD was the host
+partner's advertisement after a Recovery that its own timer had started. The
+device then rightly counted the host's first LCRD as out of order. The test
+must attribute that case (`Link error and low-power verification
+<verification_errors.rst>`_, Runs on the final RTL).
 
 Missed figures and open measurements
 ------------------------------------

@@ -736,15 +736,32 @@ and the run with seed 963 passed with that skip (2,069 s on a loaded
 machine). The run with seed 960 passed too (1,153 s), error 1,765 included,
 with the same timing as before.
 
+Runs on the final RTL
+~~~~~~~~~~~~~~~~~~~~~
+
+``make test-errors BUILD=... JOBS=3`` ran whole on commit 03d3769, the final
+RTL, beside a CI run and two layouts on the eight-core machine. Ten of the
+twelve runs passed with no wrong reaction. The batches took 891 s (small
+build), 1,495 s (large, Gen 1) and 1,996 s (large, Gen 2), and the whole target
+1,996 s and 3,935 CPU seconds. ``traffic_errors_10k_small_0`` (error 1,498)
+and ``traffic_errors_10k_small_3`` (error 68) failed with the same signature:
+a CRC-5 on LGOOD, injected while the host partner had just entered Recovery on
+its own PENDING_HP_TIMER, grew the LCRD order class by 1, which the reference
+reaction of that error allows 0 times. A run of the second with a link trace
+showed that the corrupted LGOOD was the host's advertisement after Recovery.
+Both words were damaged, so the device lost the advertisement, took the
+host's LCRD_A as out of order, counted one LCRD order error and started
+Recovery, as Link layer, Link commands, requires. The device's reaction is
+right and the reference is wrong for this case. The test arms a CRC-5 on
+LGOOD without waiting for U0, and the partner corrupts the next LGOOD, which
+can be the advertisement. The payload checks of both runs passed.
+
 Runs on commit 125b87f
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``make test-errors BUILD=... JOBS=6`` ran whole on commit 125b87f beside a CI
 run on the eight-core machine. All twelve runs passed with no wrong reaction,
-in 1,435 s and 2,929 CPU seconds. The final RTL was not run. It adds the APB
-write wait state, the Gen 1 descrambler's kind decision at TSEQ symbol 16,
-the EP0 IN hand-back and the DMA's hand-back, abort and OUT disable repairs.
-The table below is of the earlier runs on commit b718c89, whose RTL lacked
+in 1,435 s and 2,929 CPU seconds. The table below is of the earlier runs on commit b718c89, whose RTL lacked
 the IN hand-back, the OUT packet voided by a disable and the widened LFPS
 receive windows.
 
