@@ -661,11 +661,11 @@ SSC (-5,300 to -300 ppm), ``_plus`` at +300 ppm and SSC (-4,700 to +300 ppm).
 =================================== ========= ========= ============= ============= ==========
 Test (``make test``)                IN alone  OUT alone IN, with OUT  OUT, with IN  Target
 =================================== ========= ========= ============= ============= ==========
-``g2_throughput_*_minus_large``     1,111.5   1,118.7   1,058.5       1,060.1       1,000 MB/s
-``g2_throughput_*_plus_large``      1,111.8   1,119.3   1,058.9       1,060.7       1,000 MB/s
+``g2_throughput_*_minus_large``     1,111.5   1,118.7   1,059.6       1,082.1       1,000 MB/s
+``g2_throughput_*_plus_large``      1,111.7   1,119.4   1,061.3       1,083.7       1,000 MB/s
 =================================== ========= ========= ============= ============= ==========
 
-The figures are in MB/s, from main at commit d17b50c. Each test also prints
+The figures are in MB/s, from the CI run on the final RTL (commit 03d3769). Each test also prints
 what the ports show of each stage, so that a missed figure can be traced to
 the stage that limits it. The observations below come from the earlier
 release run and were not read again on that commit:

@@ -120,9 +120,9 @@ Each figure names the make target that measured it.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| LGOOD_N and LCRD_X after the last symbol of a good header | 32 cycles | worst 22 (LGOOD) and 25 (LCRD) in the Gen 1 tests and 17 and 19 in the Gen 2 tests, over 49,753 headers of 386 top-level tests (3,767 at Gen 2, 40,717 exempt behind a packet already started), including bulk traffic at -5,300 and +300 ppm with SSC; none over 32 and none unanswered | `make test` |
+| LGOOD_N and LCRD_X after the last symbol of a good header | 32 cycles | worst 22 (LGOOD) and 24 (LCRD) in the Gen 1 tests and 17 and 19 in the Gen 2 tests, over 68,645 headers of 446 top-level test runs (6,335 at Gen 2, 47,404 exempt behind a packet already started), including bulk traffic at -5,300 and +300 ppm with SSC; none over 32 and none unanswered | `make test` |
 | Full-length training to U0 | reaches U0 | Gen 1 on both builds and Gen 2 (524,288 TSEQ) on the large build reach U0 | `make test-long` |
-| Bulk IN and OUT payload at Gen 2 | 1,000 MB/s | IN 1,111.5, OUT 1,118.6, both at once 1,067.3 IN and 1,082.6 OUT (MB/s, -5,300 to -300 ppm with SSC); IN 1,111.5, OUT 1,119.3, both 1,060.6 and 1,082.9 (-4,700 to +300 ppm); 1,024-byte packets, bursts of 16, unaligned buffers, 300 ns AXI latency, 90% ready and valid | `make test` (`g2_throughput_*`) |
+| Bulk IN and OUT payload at Gen 2 | 1,000 MB/s | IN 1,111.5, OUT 1,118.7, both at once 1,059.6 IN and 1,082.1 OUT (MB/s, -5,300 to -300 ppm with SSC); IN 1,111.7, OUT 1,119.4, both 1,061.3 and 1,083.7 (-4,700 to +300 ppm); 1,024-byte packets, bursts of 16, unaligned buffers, 300 ns AXI latency, 90% ready and valid | `make test` (`g2_throughput_*`) |
 | 10,000 injected errors under full traffic, no payload lost, duplicated or reordered | every error gets its reaction | 10 of 12 runs pass on the final RTL (commit 03d3769): 10,000 errors at Gen 1 on each build and 10,000 at Gen 2 on the large build, in runs of 2,500, with no byte lost, duplicated or reordered in any run. Two runs of the small build fail on one reference reaction of the testbench, a CRC-5 on LGOOD that hit the host partner's advertisement after Recovery, where the device counted the LCRD order error that the link rules require ([doc/known_issues.rst](doc/known_issues.rst)); 1,996 s and 3,935 CPU seconds with `JOBS=3` beside a CI run and two layouts on an eight-core machine | `make test-errors` |
 | Layout of both builds | every net routed, no DRC violation, no negative slack at either corner | both builds of the final RTL (commit 03d3769) pass whole. Large: WC setup +73.20 ps, hold +50.57 ps, BC setup +358.75 ps, hold +9.87 ps. Small: WC setup +177.72 ps, hold +54.13 ps, BC setup +427.09 ps, hold +12.78 ps. No DRC violation, crossing bounds met, routed netlists proved equal to the RTL, and the synthesized netlists train to U0 at full length from X with every control output known. Two earlier layouts of this round's repairs missed the slow corner on the large build, by 8.23 ps and 2.45 ps on AXI write paths ([doc/timing.rst](doc/timing.rst)) | `make pnr` |
 | Core clock at the slow corner | 575 MHz | met after layout on both builds of the final RTL (+73.20 ps large, +177.72 ps small); with ideal clocks missed by 287.6 ps (large) and met by 13.8 ps (small) ([doc/known_issues.rst](doc/known_issues.rst)) | `make pnr` |
