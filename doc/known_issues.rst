@@ -51,7 +51,8 @@ Missed figures and open measurements
        twenty-six top-level tests of the large build. One test-plan cover
        point of ``dv/tb/tb_cover.sv`` is listed in
        ``dv/coverage/known_failures.txt``: the LTSSM state Loopback, which is
-       not built. The small build is measured at the top level by no run, and
+       not built. ``dma_iso_fetch_error_held``, which fails in both
+       simulators, is listed there too. The small build is measured at the top level by no run, and
        one branch arm of ``az_dma_stream`` that only ``streams_rules_large``
        reaches is not counted (`Coverage <coverage.rst>`_).
    * - Core and link clocks, ideal clocks

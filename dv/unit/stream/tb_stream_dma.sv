@@ -3124,7 +3124,7 @@ module tb_stream_dma;
           end
         join_none
       end
-      wait (running == 0);
+      while (running != 0) @(posedge clk);
     join
     $display("tb_stream_dma: %0d IN transfers on each of two endpoints, %0d hand-backs",
              transfers, hand_backs.sum());
