@@ -27,6 +27,8 @@ Three tests of ``make test`` are listed in ``dv/known_failures.txt``:
 ``lfps_delay_u1_exit_large`` and ``lfps_delay_u1_exit_small`` fail as
 described under Exit LFPS against Ping.LFPS, and ``dma_iso_fetch_error_held``
 fails as described under Halt of an isochronous IN ring with held completions.
+``make coverage`` also lists ``stream_dma_in_hand_back_random``, which fails
+under Verilator only (Coverage runs under Verilator).
 
 Of the twelve runs of ``make test-errors``, which runs outside CI, ten
 passed on the final RTL. ``traffic_errors_10k_small_0`` and
@@ -52,7 +54,12 @@ Missed figures and open measurements
        point of ``dv/tb/tb_cover.sv`` is listed in
        ``dv/coverage/known_failures.txt``: the LTSSM state Loopback, which is
        not built. ``dma_iso_fetch_error_held``, which fails in both
-       simulators, is listed there too. The small build is measured at the top level by no run, and
+       simulators, is listed there too, and so is
+       ``stream_dma_in_hand_back_random``, which passes in the simulator but
+       fails under Verilator, whose random draws differ: transfer 29 of IN 2
+       (stream 15, two descriptors) sends none of its 19 packets, the stream
+       never unloads and CONSUMER stays 4 short. This may be a hang of the
+       stream IN hand-back. Its cause was not traced. The small build is measured at the top level by no run, and
        one branch arm of ``az_dma_stream`` that only ``streams_rules_large``
        reaches is not counted (`Coverage <coverage.rst>`_).
    * - Core and link clocks, ideal clocks
