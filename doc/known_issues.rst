@@ -95,11 +95,11 @@ Missed figures and open measurements
        (``make test``, receive unit tests). The LGOOD and LCRD limit is met.
    * - CI CPU time
      - The budget of 8,000 CPU seconds for the whole ``make ci`` is not met.
-       One ``.ci/run`` on a clean clone of the final RTL took 12,247 CPU
-       seconds (1,902 s on eight cores), of which ``make test`` took 8,018
-       and ``make coverage`` 3,355 (see the README). The run before it, on
-       nearly the same tree, took 9,689, and earlier runs of this release
-       took 8,865, 11,046 and, on a more loaded machine, 15,179. No cut of
+       One ``.ci/run`` on a clean clone of the final RTL took 12,712 CPU
+       seconds (2,654 s on eight cores beside other jobs), of which
+       ``make test`` took 8,431 and ``make coverage`` 3,480 (see the
+       README). Earlier runs of this release took 12,247, 9,689, 8,865,
+       11,046 and, on a more loaded machine, 15,179. No cut of
        build or simulator options worth 1,000 CPU seconds was found
        (`Verification <verification.rst>`_, Run time). This release cut
        the self-test list from about 1,450 to 147 CPU seconds (the

@@ -127,29 +127,32 @@ Each figure names the make target that measured it.
 | Layout of both builds | every net routed, no DRC violation, no negative slack at either corner | both builds of the final RTL (commit 03d3769) pass whole. Large: WC setup +73.20 ps, hold +50.57 ps, BC setup +358.75 ps, hold +9.87 ps. Small: WC setup +177.72 ps, hold +54.13 ps, BC setup +427.09 ps, hold +12.78 ps. No DRC violation, crossing bounds met, routed netlists proved equal to the RTL, and the synthesized netlists train to U0 at full length from X with every control output known. Two earlier layouts of this round's repairs missed the slow corner on the large build, by 8.23 ps and 2.45 ps on AXI write paths ([doc/timing.rst](doc/timing.rst)) | `make pnr` |
 | Core clock at the slow corner | 575 MHz | met after layout on both builds of the final RTL (+73.20 ps large, +177.72 ps small); with ideal clocks missed by 287.6 ps (large) and met by 13.8 ps (small) ([doc/known_issues.rst](doc/known_issues.rst)) | `make pnr` |
 | Link clocks at the slow corner | 312.5 MHz | met after layout on both builds; with ideal clocks the link clock is met by 19.2 ps (large) and 25.3 ps (small) and the receive clock by 408.9 and 748.7 ps | `make pnr` |
-| Line and branch coverage of `rtl/` | 90% each | 97.7% of lines (3,556 of 3,641) and 97.7% of branches (2,582 of 2,642) over the unit lists and the top-level tests of `dv/coverage/top.tests`, from 277 merged runs; 112 of 113 cover points hit, the other (the Loopback state, not built) listed ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 97.7% of lines (3,598 of 3,681) and 97.9% of branches (2,658 of 2,716) over the unit lists and the top-level tests of `dv/coverage/top.tests`, from 335 merged runs; 112 of 113 cover points hit, the other (the Loopback state, not built) listed ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Mutants | 30 killed or proved equivalent, at most two waived | 50 rows (30 drawn across the units at first, 4 added for the stream modules and 16 drawn over the files that had none): 49 killed, 1 proved equivalent, none waived | `make mutants` |
-| Formal proofs | every proof passes | 11 of 11 pass, unbounded, 270 s with the proofs side by side on six jobs (799 CPU seconds) | `make formal` |
+| Formal proofs | every proof passes | 11 of 11 pass, unbounded, 244 s with the proofs side by side on six jobs (542 CPU seconds) | `make formal` |
 | Murphi models | no error | all 15 runs (message and pipeline models at Gen 1 and Gen 2 parameters, and the runs with planted faults) give their expected result, in 5 minutes (measured on an earlier release; the models did not change since) | `make model` |
 
 ## CI run time
 
 `make ci` runs every check whole and prints the wall and CPU time of each.
-One `.ci/run` on a clean clone of commit `1a413b4` (the final RTL and
-testbench, before the last changes to documents), with an empty `HOME`, on
-the eight-core machine, passed every check in 1,902 s and 12,247 CPU seconds
-(user plus system of every process). Its summary line counts the two listed
-failing tests of `make test` as failed:
+The last `.ci/run` on a clean clone of commit `f4555a2` (the final RTL), with
+an empty `HOME`, on the eight-core machine with other jobs beside it, took
+2,654 s and 12,712 CPU seconds (user plus system of every process). Every
+check passed but coverage, which failed on `stream_dma_in_hand_back_random`
+alone, a test that fails under Verilator only and is now listed among the
+known failures of the coverage run
+([doc/known_issues.rst](doc/known_issues.rst)). Its summary line counts the
+three listed failing tests of `make test` as failed:
 
 | Check | Jobs | Wall | CPU |
 |---|---|---|---|
-| lint | 6 | 13 s | 13 s |
-| elab | 6 | 1 s | 1 s |
-| mutants (50 rows) | 6 | 15 s | 72 s |
-| formal (11 proofs side by side) | 6 | 234 s | 660 s |
-| test-long (beside the four above) | 2 | 72 s | 128 s |
-| test (721 tests) | 8 | 1,052 s | 8,018 s |
-| coverage (277 runs) | 8 | 586 s | 3,355 s |
+| lint | 6 | 20 s | 14 s |
+| elab | 6 | 2 s | 1 s |
+| mutants (50 rows) | 6 | 40 s | 103 s |
+| formal (11 proofs side by side) | 6 | 244 s | 542 s |
+| test-long (beside the four above) | 2 | 146 s | 136 s |
+| test (811 tests) | 8 | 1,736 s | 8,431 s |
+| coverage (337 runs) | 8 | 610 s | 3,480 s |
 
 `make test` compiles each testbench configuration once for all of its lists.
 The project's budget of 8,000 CPU seconds for the whole `make ci` is not met,
